@@ -1,0 +1,585 @@
+.. ============================================================================
+.. architecture.rst : Rochava-DFPU microarchitecture and stage interfaces
+.. ============================================================================
+
+===============================
+Rochava-DFPU Microarchitecture
+===============================
+
+1  Design
+=========
+
+Rochava-DFPU issues operations in order from a two-entry issue queue, executes
+them in an issue stage (IS) followed by an eight-stage pipeline (E1 to E8),
+two multipliers and a divide engine, and retires them in order from a
+16-entry completion buffer. No unit stalls once an operation has issued, so
+every latency class has one fixed latency. All waiting happens in IS.
+
+The pipeline follows the shared decimal and binary quad-precision engine of
+"Decimal and Binary QP Precision Floating Point on IBM z13" (slide 4): unpack,
+swap, shift, arithmetic engine, normalize and rounder select, pack. Its
+hexadecimal formats are not carried over. The ports, encodings, latencies and
+numerics are those of the interface specification (``doc/interface.rst``).
+
+The units and where they sit are listed below.
+
+=============  =========================  =================================================
+Unit           Where                      Contents
+=============  =========================  =================================================
+``rdq_iss``    port, IS, retirement       issue queue, decode, scoreboard, forwarding
+                                          control, E4 slot reservation, completion buffer,
+                                          report queue, flags, traps, control register,
+                                          per-stage control of E1 to E8
+``rdq_rf``     IS, retirement             32x128 flop register file, load and store queues,
+                                          memory port
+``rdq_unp``    E1                         three instances, one per source operand
+``rdq_aln``    E2, E3                     exponent difference, swap, special results,
+                                          144-bit shifters
+``rdq_add``    E4, E5                     compound adder, injection rounding, binary LZA
+``rdq_rnd``    E6, E7                     rounder and normalizer select, exponent adjust,
+                                          overflow, underflow, fold-down
+``rdq_pak``    E8                         preferred exponent, DPD encode, binary pack,
+                                          NaN results
+``rdq_bmul``   after E1, into E4          binary128 multiply and FMA, decimal and integer
+                                          coefficient conversion
+``rdq_dmul``   after E1, into E4          decimal multiply
+``rdq_ddiv``   divide engine              decimal divide
+``rdq_bdiv``   divide engine              binary128 divide and square root
+``rdq_top``    top                        unit wiring, reset synchronizer wrapper,
+                                          observation nets
+=============  =========================  =================================================
+
+The declet decoder and encoder, the leading-zero counters, the prefix-tree
+cells and the rounding-decision function are small shared modules. They are
+instantiated wherever they are needed and never copied.
+
+2  Pipeline
+===========
+
+2.1  Stages
+-----------
+
+An operation in IS in cycle *t* is in E1 in cycle *t* + 1 and in E8 in cycle
+*t* + 8. The work of each stage is listed below.
+
+=====  ==========================================================================
+Stage  Work
+=====  ==========================================================================
+IS     issue decision, operand selection and forwarding into the E1 input flops
+E1     DPD and binary unpack, classification, leading-zero count, binary
+       significands normalized for the multipliers and the divide engine
+E2     exponent difference, swap on a magnitude prediction, shift amounts,
+       special results (NaN selection, infinities, invalid)
+E3     144-bit shifters by digit or bit, guard, round and sticky
+E4     compound adder first half (+6 precorrection, generate and propagate,
+       injection mask, prefix tree). Multiplier results enter here
+E5     carry tree completion, H0, H1 and HC, end-around carry, binary LZA
+E6     rounder or normalizer path selected by the case split on exponent
+       difference, binary normalize shift, right shift of tiny products
+E7     exponent adjust, overflow, gradual underflow and tininess, fold-down
+       shift, flags
+E8     preferred exponent, DPD encode, binary pack, NaN payloads, result to
+       forwarding and the completion buffer
+=====  ==========================================================================
+
+The compound adder is 144 bits wide, as 36 BCD digits or as binary, and its
+prefix tree is written by hand and shared between the radixes, after slides 6
+and 8 of the reference. It produces H0, H1 and HC so that sign-magnitude
+subtraction resolves with an end-around carry. Rounding is done by injection.
+The injection position is a decoded mask, so tiny products, FMA results,
+narrowing conversions and decimal64 round in the same two cycles as a
+decimal128 sum.
+
+Decimal results are not normalized. The decimal window holds 34 coefficient
+digits, a guard digit and a round digit, with sticky beside it. Decimal
+alignment shifts the larger-exponent coefficient left by up to its
+leading-zero count before the other is shifted right, so exact results stay
+exact.
+
+The rounder and the normalizer run in parallel, and E6 selects one of them by
+the case split of slide 7 of the reference (exponent difference 0, 1 or more,
+and addition or subtraction).
+
+2.2  Forwarding
+---------------
+
+IS loads each operand into the E1 input flops from one of these sources:
+
+* the register file,
+* the producer's completion buffer entry,
+* the E8 result of the same cycle (pipeline operations and multipliers),
+* the last stage of the divide engine in the same cycle,
+* the registered load response of the same cycle.
+
+E8 feeds the forwarding path, so it is kept short. ``rdq_pak`` is
+combinational in E8 from the E7 output flops, and ``rdq_iss`` registers its
+result into the completion buffer and the E1 operand flops.
+
+3  Issue
+========
+
+The scoreboard keeps a pending bit per register and the index of the
+producer's completion buffer entry, or a mark that the producer is the divide
+engine. The operation in IS issues when every condition below holds.
+
+=================  ==========================================================
+Condition          Rule
+=================  ==========================================================
+sources            no pending producer, or its result is in its entry or is
+                   forwarded in this cycle
+completion buffer  an entry is free
+unit               the multiplier or divide engine it needs is free, and
+                   only one divide or square root runs at a time
+pipeline slot      no multiplier result is reserved to enter E4 four cycles
+                   later
+memory             a load queue entry is free for a load, a store queue
+                   entry for a store
+serialization      no ``WRCR`` in flight, and a ``WRCR`` waits for an empty
+                   buffer and an idle divide engine
+trap               no trap awaiting its acknowledge
+=================  ==========================================================
+
+A half move reads its destination as a source, so it waits for the
+destination's producer like any other reader. When an operation issues and
+another commits to the same register in one cycle, the issuing operation's
+pending state is kept.
+
+4  Multiplier slot reservation
+==============================
+
+Both multipliers hand their results to E4 and share the rest of the
+pipeline. Each multiply class has one offset *k* from its IS cycle to its E4
+cycle, kept in ``rdq_defs.vh`` and used by the unit's cycle counter and by the
+issue reservation alike. The offsets are listed below. The latency of each
+class is *k* + 4.
+
+===========  ==========================================  ===========
+Class        Cycles after IS                             *k*
+===========  ==========================================  ===========
+BMUL         E1, 7 iterations                            9
+FMA          E1, 7 iterations, 3 FMA cycles              12
+DCVT         E1, 7 iterations                            9
+DMUL16       E1, multiples, 16 iterations, window        20
+DMUL34       E1, multiples, 34 iterations, window        38
+===========  ==========================================  ===========
+
+A multiply issued in cycle *t* reserves E4 in cycle *t* + *k*. Issue then
+blocks a pipeline operation in cycle *t* + *k* - 4 and refuses a multiply
+whose E4 cycle is already reserved. The reservation table is a shift register
+of ``RDQ_K_MAX`` bits. A bound assertion checks that E4 never holds two
+operations.
+
+5  Completion buffer and retirement
+===================================
+
+Entries are allocated in order at issue. Three result sources write entries:
+the pipeline at E8 (which carries both multipliers), the divide engine and
+the load return path. Each has its own write port into the buffer.
+
+Commit takes one done entry per cycle from the head. It writes the register
+file through write port 0, hands a store to the store queue, ORs the flags
+into the sticky flags and pushes the report (tag, flags, trap, cause, host
+data) into the 64-entry report queue, which drives the retire port. A full
+report queue stops commit.
+
+Two kinds of report are pushed as placeholders and completed later. A store's
+placeholder is completed when the L1 accepts its request, so a reported store
+has reached the L1. An early-committed divide's placeholder is completed when
+the divide finishes. The retire port offers only complete reports, in order.
+
+An entry whose flags meet an enabled trap, an illegal operation or a failed
+load takes a trap at the head. The pipeline and multiplier valids are
+cleared, the issue queue is emptied, stores that have not committed are
+dropped, outstanding loads are marked discarded, and the divide engine's
+operation is cancelled unless it committed early. ``issue_ready`` stays low
+until the acknowledge.
+
+6  Early commit and the divide engine
+=====================================
+
+A divide or square root that cannot raise an enabled trap commits early. The
+decision is taken once the operation has been unpacked, from the control
+register, which is stable because ``WRCR`` serializes, and from the operand
+classes and leading-digit or leading-bit exponents. An overflow or underflow
+enable refuses early commit only when the exponent difference makes overflow
+or underflow possible, and square root never overflows or underflows. The
+exact rule is in section 13.3 of the interface specification.
+
+When an early-commit divide reaches the head undone, its entry is freed, its
+placeholder report is pushed, and scoreboard entries that named its buffer
+index now name the divide engine. Younger operations commit behind it. When it
+finishes it writes through register write port 1, unless a younger commit has
+already written that register, and ORs its flags into the sticky flags.
+``RDCR`` waits at the head until no early-committed divide is running.
+
+The divide engine holds ``rdq_ddiv`` and ``rdq_bdiv``, which share one result
+tail, one completion buffer write port and register write port 1. One divide
+or square root runs at a time. The budgets are listed below.
+
+===========  ======================================================
+Class        Cycles after IS
+===========  ======================================================
+DDIV34       E1, normalize, 36 iterations, 10 tail
+DDIV16       E1, normalize, 18 iterations, 8 tail
+BDIV         E1, 58 iterations, 7 tail
+===========  ======================================================
+
+``rdq_ddiv`` first normalizes both coefficients by their leading-zero digit
+counts. It is a radix-10 digit recurrence with a redundant quotient digit set
+and a redundant remainder, with on-the-fly quotient conversion. A zero
+remainder marks an exact quotient, whose trailing zeros are then removed
+toward the preferred exponent. ``rdq_bdiv`` is radix-4 SRT with one selection
+table for divide and square root. Both run a fixed number of iterations for
+every operand class, and special results wait for the same cycle. The
+separate divide engine follows slide 9 of the reference.
+
+7  Multipliers
+==============
+
+``rdq_bmul`` recodes 18 multiplier bits per cycle into nine radix-4 Booth
+partial products and compresses them with three 3:2 counters and an 8:2
+counter into a 130-bit carry-save accumulator, after slide 5 of the
+reference. The partial product signs are handled with the usual
+sign-extension constants, because the running sum would otherwise need 131
+bits. The 18 bits that leave the accumulator each cycle are resolved by a
+small adder into the low product part. E1 has already normalized subnormal
+significands, so the product lies in [1, 4) and seven iterations cover
+binary128. A new operation can start every 7 cycles.
+
+For FMA the addend is aligned during the iterations in a 341-bit field
+(3p + 2), because it can lie up to p + 2 bits above the product. Three more
+cycles fold it into the unresolved 226-bit product, anticipate leading zeros
+over the full width and select the 144-bit window, so a cancellation to a
+subnormal costs no extra cycle. These cycles also resolve every bit below the
+window. Their carry into window position 0 is handed to E4 as a separate
+carry-in (``mul_cin_e4``), and sticky is taken from the resolved sum after
+that carry (``mul_sticky_e4``). Sticky taken from the unresolved carry-save
+pair would be wrong whenever the low bits carry into the window, for either
+result sign.
+
+The same array converts between 64-bit binary integers and BCD coefficients.
+A digit shifter in ``rdq_bmul`` scales the coefficient by its exponent and
+splits integer from fraction digits before conversion, and the decimal
+round-up decision reaches E4 as an injection.
+
+``rdq_dmul`` precomputes the multiplicand multiples in one cycle, retires one
+multiplier digit per cycle into a decimal carry-save accumulator for exactly
+16 or 34 iterations, and selects the 36-digit window in one cycle from the
+operands' leading-zero counts.
+
+8  Register file and memory queues
+==================================
+
+The register file is 32x128 flops with three combinational read ports for IS
+and two write ports. Port 0 is the commit port and port 1 the divide engine
+port. When both write one register in a cycle, port 0 wins because its
+operation is younger. The register file is cleared at reset.
+
+Loads take an entry of the 8-entry load queue at issue, and the entry index is
+the memory tag. A load sends its request when no older store with an
+overlapping byte range is still in the store queue, and it keeps its entry
+until its response arrives, also after a discard. Responses are registered
+before they write the completion buffer and are forwarded from that register.
+
+Stores take an entry of the 8-entry store queue at issue, holding the address.
+Their data is read as an operand in IS and carried through the pipeline into
+the completion buffer entry. Commit copies the data into the store queue, and
+committed stores are sent in order, ahead of waiting loads. A store leaves
+the queue when the L1 accepts it, which completes its report.
+
+9  Reset
+========
+
+``rst_n`` resets the block asynchronously. Its release passes a two-flop
+synchronizer inside the wrapper module ``rdq_rst_sync``, which ``rdq_top``
+instantiates. Control state is reset. Wide datapath flops are
+not, except the register file, which is architectural state. ``issue_ready``
+is held low for one more cycle after the internal reset ends.
+
+10  Stage interfaces
+====================
+
+10.1  Conventions
+-----------------
+
+Signals carry the prefix of the producing unit and the suffix of the stage in
+which they are valid. A unit's outputs are registered at the end of its last
+stage. The exception is ``rdq_pak``, whose E8 output is combinational from the
+E7 output flops and is registered by ``rdq_iss``. Every unit takes ``clk``
+and the synchronized ``rst_n``.
+
+10.2  Control line
+------------------
+
+``rdq_iss`` keeps the control of the operation in each stage and drives it to
+the units, so no arithmetic unit carries opcode or format along. The control
+signals are listed below, for N from 1 to 8.
+
+====================  =====  ===============================================
+Signal                Width  Meaning
+====================  =====  ===============================================
+``iss_valid_eN``      1      stage N holds a valid operation
+``iss_opcode_eN``     6      its opcode
+``iss_format_eN``     3      its format
+``iss_rm_eN``         3      resolved rounding attribute, never 7
+====================  =====  ===============================================
+
+IS writes the E1 input flops listed below.
+
+=================================================  =====  ====================
+Signal                                             Width  Meaning
+=================================================  =====  ====================
+``iss_src0_e1``, ``iss_src1_e1``, ``iss_src2_e1``  128    operand values
+``iss_host_e1``                                    64     host data
+=================================================  =====  ====================
+
+10.3  Unpack, E1 to E2
+----------------------
+
+``rdq_unp`` is instantiated once per operand, with the prefixes ``unp0_``,
+``unp1_`` and ``unp2_`` in ``rdq_top``. Its ports are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 6 7 73
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``format_e1``
+     - in
+     - 3
+     - operand format
+   * - ``data_e1``
+     - in
+     - 128
+     - operand as held in the register, narrow formats in the low bits
+   * - ``sign_e2``
+     - out
+     - 1
+     - sign bit
+   * - ``class_e2``
+     - out
+     - 3
+     - operand class (``RDQ_CL_*``)
+   * - ``coef_e2``
+     - out
+     - 136
+     - Decimal: 34 BCD digits, digit 0 in bits 3:0. Decimal64 uses digits
+       15:0 and decimal32 digits 6:0, with the upper digits 0. NaN: the
+       payload digits. Infinity: 0. Binary: significand in bits 112:0
+       (binary64 in 52:0) with the hidden bit, which is 0 for subnormals and
+       zero. Binary NaN and infinity: fraction as stored, hidden bit 0.
+   * - ``exp_e2``
+     - out
+     - 16
+     - Decimal: biased exponent q + bias of every finite value. Binary: biased
+       exponent, with subnormals and zero reported as 1, so the value is
+       coef x 2^(exp - bias - (p - 1)). NaN and infinity: 0.
+   * - ``lzc_e2``
+     - out
+     - 8
+     - Decimal: leading zero digits within the format's P digits (P for
+       zero). Binary: leading zero bits within the format's p bits (p for
+       zero).
+   * - ``nsig_e2``
+     - out
+     - 113
+     - Binary only: significand shifted left by ``lzc_e2``, so bit 112 is set
+       for every non-zero finite binary128 value. Binary64 is normalized to
+       bit 52.
+   * - ``nexp_e2``
+     - out
+     - 16
+     - Binary only: ``exp_e2 - lzc_e2``, two's complement.
+
+10.4  Align, E2 and E3
+----------------------
+
+``rdq_aln`` takes the ``unp0_`` and ``unp1_`` bundles and the ``iss_*_e2``
+and ``iss_*_e3`` control. The rules below are those of ``ADD`` and ``SUB``.
+The outputs serve the other pipeline operations as those are added.
+
+The decimal window has 36 digits at positions 35 to 0, digit *k* in bits
+4\ *k* + 3 to 4\ *k*. A decimal coefficient of P digits starts at positions
+P + 1 to 2, above the guard digit (position 1) and the round digit
+(position 0). The binary window has 144 bits. A binary128 significand starts
+with its top bit at 142 and its bottom bit at 30, and bit 143 is left free for
+the carry.
+
+X is the operand with the larger exponent (``exp_e2``), and operand 0 on equal
+exponents. Y is the other operand.
+
+For decimal alignment, d = qX - qY. X is shifted left by lshift = d when X is
+zero, and otherwise by min(d, lzcX), so X never loses a digit. Y is shifted
+right by d - lshift digits, and digits that leave position 0 are ORed into
+sticky. A shift of 36 or more leaves only sticky. For binary alignment,
+d = expX - expY with subnormals as 1, Y is shifted right by d bits into
+sticky, and X is not shifted.
+
+The outputs, registered at the end of E3, are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 7 69
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``aln_x_e4``
+     - 144
+     - aligned magnitude of X
+   * - ``aln_y_e4``
+     - 144
+     - aligned magnitude of Y
+   * - ``aln_sticky_e4``
+     - 1
+     - a non-zero digit or bit of Y fell below position 0
+   * - ``aln_sub_e4``
+     - 1
+     - effective subtraction, from the signs with the sign of src1 inverted
+       for ``SUB``
+   * - ``aln_sign_e4``
+     - 1
+     - sign of X, inverted when X is src1 of ``SUB``
+   * - ``aln_exp_e4``
+     - 16
+     - Signed, unbiased exponent of window position 0. Decimal:
+       qX - lshift - 2. Binary: expX - bias - 142.
+   * - ``aln_pref_e4``
+     - 16
+     - Signed, unbiased decimal preferred exponent min(qX, qY).
+   * - ``aln_rsh_e4``
+     - 8
+     - right shift of Y, saturated at 255, for the case split
+   * - ``aln_spec_e4``
+     - 1
+     - special result: a NaN operand, an infinity operand, or infinity minus
+       infinity
+   * - ``aln_spec_class_e4``
+     - 3
+     - ``RDQ_CL_QNAN`` or ``RDQ_CL_INF``
+   * - ``aln_spec_sign_e4``
+     - 1
+     - sign of the special result
+   * - ``aln_spec_pay_e4``
+     - 136
+     - decimal NaN payload digits, 0 for binary
+   * - ``aln_spec_flags_e4``
+     - 5
+     - invalid for a signaling NaN operand or infinity minus infinity
+
+The exact value to be rounded is (-1)^s x (int(X) +/- (int(Y) + sticky x eps))
+x B^aln_exp, with 0 < eps < 1 and B the radix. Zero operands take the normal
+path, and the rounder applies the exact-zero sign rule.
+
+10.5  Multiplier hand-over into E4
+----------------------------------
+
+``rdq_add`` takes the ``aln_*_e4`` bundle, the ``iss_*_e4`` control and the
+multiplier bundle below. When ``mul_valid_e4`` is high, the align bundle is
+ignored in that cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 7 63
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``mul_valid_e4``
+     - 1
+     - a multiplier result takes E4 in this cycle
+   * - ``mul_sum_e4``, ``mul_carry_e4``
+     - 144
+     - carry-save pair of the window
+   * - ``mul_cin_e4``
+     - 1
+     - carry into position 0 from the resolved bits below the window
+   * - ``mul_sticky_e4``
+     - 1
+     - non-zero bits below the window in the resolved sum, after that carry
+   * - ``mul_sign_e4``
+     - 1
+     - result sign
+   * - ``mul_exp_e4``
+     - 16
+     - exponent of window position 0, as ``aln_exp_e4``
+   * - ``mul_pref_e4``
+     - 16
+     - decimal preferred exponent
+   * - ``mul_spec_e4``, ``mul_spec_class_e4``, ``mul_spec_sign_e4``,
+       ``mul_spec_pay_e4``, ``mul_spec_flags_e4``
+     - as align
+     - special result, as the align bundle
+
+10.6  Round, E7 to E8
+---------------------
+
+``rdq_add`` (E4, E5) and ``rdq_rnd`` (E6, E7) have an internal contract of
+their own. The ``rdq_rnd`` outputs, registered at the end of E7, are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 7 75
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``rnd_sign_e8``
+     - 1
+     - result sign
+   * - ``rnd_class_e8``
+     - 3
+     - ``RDQ_CL_ZERO``, ``RDQ_CL_NORM`` (every finite non-zero value,
+       subnormals included), ``RDQ_CL_INF`` or ``RDQ_CL_QNAN``
+   * - ``rnd_coef_e8``
+     - 136
+     - Decimal: result coefficient in BCD, at most P digits, or the NaN
+       payload. Binary: significand in bits 112:0 with the hidden bit, 0 for
+       subnormals.
+   * - ``rnd_exp_e8``
+     - 16
+     - Decimal: biased exponent q + bias, from 0 to qmax + bias. Binary:
+       biased exponent field, 0 for subnormals and zero, all ones for
+       infinity and NaN.
+   * - ``rnd_flags_e8``
+     - 5
+     - IEEE flags
+
+10.7  Pack, E8
+--------------
+
+``rdq_pak`` takes the ``rnd_*_e8`` bundle with ``iss_format_e8`` and
+``iss_opcode_e8`` and drives the outputs below combinationally. ``rdq_iss``
+selects between them and its own pass-through data (moves, control register)
+to form the E8 result.
+
+=================  =====  ==================================================
+Signal             Width  Meaning
+=================  =====  ==================================================
+``pak_data_e8``    128    encoded result, narrow formats in the low bits,
+                          upper bits 0
+``pak_flags_e8``   5      flags
+=================  =====  ==================================================
+
+10.8  Register file
+-------------------
+
+The register file ports of ``rdq_rf`` toward ``rdq_iss`` are listed below.
+The memory queues behind them are described in section 8.
+
+=====================================  =====  =====  ==========================
+Port                                   Dir    Width  Meaning
+=====================================  =====  =====  ==========================
+``rf_raddr0`` to ``rf_raddr2``         in     5      read addresses
+``rf_rdata0`` to ``rf_rdata2``         out    128    combinational read data
+``rf_wen0``                            in     1      commit write enable
+``rf_waddr0``                          in     5      commit write address
+``rf_wdata0``                          in     128    commit write data
+``rf_wen1``                            in     1      divide engine write enable
+``rf_waddr1``                          in     5      divide engine address
+``rf_wdata1``                          in     128    divide engine data
+=====================================  =====  =====  ==========================
