@@ -1,0 +1,48 @@
+// ============================================================================
+// rdq_top_chk.sv : assertions on the memory port and E4
+// ============================================================================
+
+module rdq_top_chk (
+    clk,
+    rst_n,
+    mreq_valid,
+    mreq_ready,
+    mreq_fields,
+    mul_valid_e4,
+    iss_valid_e4
+);
+
+  `include "rdq_defs.vh"
+
+  localparam integer CHK_MREQ_W = 1 + RDQ_MSIZE_W + RDQ_ADDR_W + RDQ_MTAG_W + RDQ_DATA_W;
+
+  input logic clk;
+  input logic rst_n;
+  input logic mreq_valid;
+  input logic mreq_ready;
+  input logic [CHK_MREQ_W-1:0] mreq_fields;
+  input logic mul_valid_e4;
+  input logic iss_valid_e4;
+
+  // --------------------------------------------------------------------------
+  // Memory request
+  // --------------------------------------------------------------------------
+  a_mreq_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      rst_n
+  ) || !$past(
+      mreq_valid && !mreq_ready
+  ) || (mreq_valid && mreq_fields == $past(
+      mreq_fields
+  )));
+
+  a_mreq_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) || !mreq_valid);
+
+  // --------------------------------------------------------------------------
+  // E4
+  // --------------------------------------------------------------------------
+  a_e4_single :
+  assert property (@(posedge clk) disable iff (!rst_n) !(mul_valid_e4 && iss_valid_e4));
+
+endmodule

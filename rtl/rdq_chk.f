@@ -1,0 +1,6 @@
+// ============================================================================
+// rdq_chk.f : bound checkers of rdq_top
+// ============================================================================
+rtl/checkers/rdq_iss_chk.sv
+rtl/checkers/rdq_top_chk.sv
+rtl/checkers/rdq_bind.sv

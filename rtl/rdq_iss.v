@@ -1,0 +1,716 @@
+// ============================================================================
+// rdq_iss.v : issue, completion buffer, retirement and traps
+// ============================================================================
+
+module rdq_iss (
+    clk,
+    rst_n,
+    issue_valid,
+    issue_ready,
+    issue_opcode,
+    issue_format,
+    issue_rm,
+    issue_src0,
+    issue_src1,
+    issue_src2,
+    issue_dst,
+    issue_tag,
+    issue_host,
+    retire_valid,
+    retire_ready,
+    retire_tag,
+    retire_flags,
+    retire_trap,
+    retire_cause,
+    retire_host,
+    trap_ack,
+    rf_raddr0,
+    rf_raddr1,
+    rf_raddr2,
+    rf_rdata0,
+    rf_rdata1,
+    rf_rdata2,
+    rf_wen0,
+    rf_waddr0,
+    rf_wdata0,
+    iss_valid_e1,
+    iss_valid_e2,
+    iss_valid_e3,
+    iss_valid_e4,
+    iss_valid_e5,
+    iss_valid_e6,
+    iss_valid_e7,
+    iss_valid_e8,
+    iss_opcode_e1,
+    iss_opcode_e2,
+    iss_opcode_e3,
+    iss_opcode_e4,
+    iss_opcode_e5,
+    iss_opcode_e6,
+    iss_opcode_e7,
+    iss_opcode_e8,
+    iss_format_e1,
+    iss_format_e2,
+    iss_format_e3,
+    iss_format_e4,
+    iss_format_e5,
+    iss_format_e6,
+    iss_format_e7,
+    iss_format_e8,
+    iss_rm_e1,
+    iss_rm_e2,
+    iss_rm_e3,
+    iss_rm_e4,
+    iss_rm_e5,
+    iss_rm_e6,
+    iss_rm_e7,
+    iss_rm_e8,
+    iss_src0_e1,
+    iss_src1_e1,
+    iss_src2_e1,
+    iss_host_e1,
+    pak_data_e8,
+    pak_flags_e8,
+    div_busy,
+    div_early_busy,
+    div_wb_valid,
+    div_wb_index,
+    div_wb_data,
+    div_wb_flags,
+    ldq_wb_valid,
+    ldq_wb_index,
+    ldq_wb_data,
+    ldq_wb_error,
+    iss_obs_is_fire,
+    iss_obs_is_tag,
+    iss_obs_wb_fire,
+    iss_obs_wb_tag,
+    iss_obs_stall_struct
+);
+
+  `include "rdq_defs.vh"
+
+  localparam integer ISS_K_W = 6;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Issue port
+  input wire issue_valid;
+  output wire issue_ready;
+  input wire [RDQ_OPC_W-1:0] issue_opcode;
+  input wire [RDQ_FMT_W-1:0] issue_format;
+  input wire [RDQ_RM_W-1:0] issue_rm;
+  input wire [RDQ_REG_W-1:0] issue_src0;
+  input wire [RDQ_REG_W-1:0] issue_src1;
+  input wire [RDQ_REG_W-1:0] issue_src2;
+  input wire [RDQ_REG_W-1:0] issue_dst;
+  input wire [RDQ_TAG_W-1:0] issue_tag;
+  input wire [RDQ_HOST_W-1:0] issue_host;
+
+  // Retire port
+  output wire retire_valid;
+  input wire retire_ready;
+  output wire [RDQ_TAG_W-1:0] retire_tag;
+  output wire [RDQ_FLAG_W-1:0] retire_flags;
+  output wire retire_trap;
+  output wire [RDQ_CAUSE_W-1:0] retire_cause;
+  output wire [RDQ_HOST_W-1:0] retire_host;
+  input wire trap_ack;
+
+  // Register file
+  output wire [RDQ_REG_W-1:0] rf_raddr0;
+  output wire [RDQ_REG_W-1:0] rf_raddr1;
+  output wire [RDQ_REG_W-1:0] rf_raddr2;
+  input wire [RDQ_DATA_W-1:0] rf_rdata0;
+  input wire [RDQ_DATA_W-1:0] rf_rdata1;
+  input wire [RDQ_DATA_W-1:0] rf_rdata2;
+  output wire rf_wen0;
+  output wire [RDQ_REG_W-1:0] rf_waddr0;
+  output wire [RDQ_DATA_W-1:0] rf_wdata0;
+
+  // Control line
+  output wire iss_valid_e1;
+  output wire iss_valid_e2;
+  output wire iss_valid_e3;
+  output wire iss_valid_e4;
+  output wire iss_valid_e5;
+  output wire iss_valid_e6;
+  output wire iss_valid_e7;
+  output wire iss_valid_e8;
+  output wire [RDQ_OPC_W-1:0] iss_opcode_e1;
+  output wire [RDQ_OPC_W-1:0] iss_opcode_e2;
+  output wire [RDQ_OPC_W-1:0] iss_opcode_e3;
+  output wire [RDQ_OPC_W-1:0] iss_opcode_e4;
+  output wire [RDQ_OPC_W-1:0] iss_opcode_e5;
+  output wire [RDQ_OPC_W-1:0] iss_opcode_e6;
+  output wire [RDQ_OPC_W-1:0] iss_opcode_e7;
+  output wire [RDQ_OPC_W-1:0] iss_opcode_e8;
+  output wire [RDQ_FMT_W-1:0] iss_format_e1;
+  output wire [RDQ_FMT_W-1:0] iss_format_e2;
+  output wire [RDQ_FMT_W-1:0] iss_format_e3;
+  output wire [RDQ_FMT_W-1:0] iss_format_e4;
+  output wire [RDQ_FMT_W-1:0] iss_format_e5;
+  output wire [RDQ_FMT_W-1:0] iss_format_e6;
+  output wire [RDQ_FMT_W-1:0] iss_format_e7;
+  output wire [RDQ_FMT_W-1:0] iss_format_e8;
+  output wire [RDQ_RM_W-1:0] iss_rm_e1;
+  output wire [RDQ_RM_W-1:0] iss_rm_e2;
+  output wire [RDQ_RM_W-1:0] iss_rm_e3;
+  output wire [RDQ_RM_W-1:0] iss_rm_e4;
+  output wire [RDQ_RM_W-1:0] iss_rm_e5;
+  output wire [RDQ_RM_W-1:0] iss_rm_e6;
+  output wire [RDQ_RM_W-1:0] iss_rm_e7;
+  output wire [RDQ_RM_W-1:0] iss_rm_e8;
+
+  // E1 input flops
+  output reg [RDQ_DATA_W-1:0] iss_src0_e1;
+  output reg [RDQ_DATA_W-1:0] iss_src1_e1;
+  output reg [RDQ_DATA_W-1:0] iss_src2_e1;
+  output reg [RDQ_HOST_W-1:0] iss_host_e1;
+
+  // E8 result of the pipeline
+  input wire [RDQ_DATA_W-1:0] pak_data_e8;
+  input wire [RDQ_FLAG_W-1:0] pak_flags_e8;
+
+  // Divide engine
+  input wire div_busy;
+  input wire div_early_busy;
+  input wire div_wb_valid;
+  input wire [RDQ_CB_IDX_W-1:0] div_wb_index;
+  input wire [RDQ_DATA_W-1:0] div_wb_data;
+  input wire [RDQ_FLAG_W-1:0] div_wb_flags;
+
+  // Registered load response
+  input wire ldq_wb_valid;
+  input wire [RDQ_CB_IDX_W-1:0] ldq_wb_index;
+  input wire [RDQ_DATA_W-1:0] ldq_wb_data;
+  input wire ldq_wb_error;
+
+  // Observation
+  output wire iss_obs_is_fire;
+  output wire [RDQ_TAG_W-1:0] iss_obs_is_tag;
+  output wire iss_obs_wb_fire;
+  output wire [RDQ_TAG_W-1:0] iss_obs_wb_tag;
+  output wire iss_obs_stall_struct;
+
+  // --------------------------------------------------------------------------
+  // Declarations
+  // --------------------------------------------------------------------------
+  wire                              iss_fire_is;
+  wire                              iss_trap_take_cm;
+  wire                              iss_commit_cm;
+  wire                              iss_iq_hold;
+  reg                               iss_trap_pending_q;
+  reg                               iss_wrcr_busy_q;
+
+  wire                              iq_valid;
+  wire [             RDQ_OPC_W-1:0] iq_opcode;
+  wire [             RDQ_FMT_W-1:0] iq_format;
+  wire [              RDQ_RM_W-1:0] iq_rm;
+  wire [             RDQ_REG_W-1:0] iq_src0;
+  wire [             RDQ_REG_W-1:0] iq_src1;
+  wire [             RDQ_REG_W-1:0] iq_src2;
+  wire [             RDQ_REG_W-1:0] iq_dst;
+  wire [             RDQ_TAG_W-1:0] iq_tag;
+  wire [            RDQ_HOST_W-1:0] iq_host;
+
+  wire                              dec_trap_ill;
+  wire                              dec_arith;
+  wire                              dec_pass;
+  wire                              dec_write_reg;
+  wire                              dec_host_result;
+  wire                              dec_use_src0;
+  wire                              dec_use_src1;
+  wire                              dec_use_src2;
+  wire                              dec_dst_as_src0;
+  wire                              dec_rdcr;
+  wire                              dec_wrcr;
+  wire                              dec_mul;
+  wire [               ISS_K_W-1:0] dec_mul_k;
+  wire [              RDQ_RM_W-1:0] dec_rm_resolved;
+
+  wire [            RDQ_HOST_W-1:0] cr_value;
+  wire [            RDQ_FLAG_W-1:0] cr_enables;
+  wire [              RDQ_RM_W-1:0] cr_rm;
+
+  wire                              sb_pending0;
+  wire                              sb_pending1;
+  wire                              sb_pending2;
+  wire [          RDQ_CB_IDX_W-1:0] sb_producer0;
+  wire [          RDQ_CB_IDX_W-1:0] sb_producer1;
+  wire [          RDQ_CB_IDX_W-1:0] sb_producer2;
+
+  wire [          RDQ_CB_IDX_W-1:0] cb_tail;
+  wire                              cb_full;
+  wire                              cb_empty;
+  wire [             RDQ_TAG_W-1:0] cb_pipe_tag;
+  wire                              cb_read_done0;
+  wire                              cb_read_done1;
+  wire                              cb_read_done2;
+  wire [            RDQ_DATA_W-1:0] cb_read_data0;
+  wire [            RDQ_DATA_W-1:0] cb_read_data1;
+  wire [            RDQ_DATA_W-1:0] cb_read_data2;
+  wire [          RDQ_CB_IDX_W-1:0] cb_head;
+  wire                              cb_head_valid;
+  wire                              cb_head_done;
+  wire [             RDQ_TAG_W-1:0] cb_head_tag;
+  wire [             RDQ_REG_W-1:0] cb_head_dst;
+  wire                              cb_head_write_reg;
+  wire                              cb_head_host_result;
+  wire                              cb_head_ill;
+  wire                              cb_head_load_error;
+  wire                              cb_head_rdcr;
+  wire                              cb_head_wrcr;
+  wire [            RDQ_DATA_W-1:0] cb_head_data;
+  wire [            RDQ_FLAG_W-1:0] cb_head_flags;
+
+  wire [          RDQ_LAT_PIPE-1:0] ctl_valid_all;
+  wire [RDQ_LAT_PIPE*RDQ_OPC_W-1:0] ctl_opcode_all;
+  wire [RDQ_LAT_PIPE*RDQ_FMT_W-1:0] ctl_format_all;
+  wire [ RDQ_LAT_PIPE*RDQ_RM_W-1:0] ctl_rm_all;
+  wire [          RDQ_CB_IDX_W-1:0] ctl_index_e8;
+  wire                              ctl_arith_e8;
+  wire                              ctl_pass_e8;
+  wire [            RDQ_DATA_W-1:0] ctl_pass_data_e8;
+
+  wire                              slot_pipe_busy;
+  wire                              slot_mul_busy;
+
+  wire                              rq_full;
+
+  // --------------------------------------------------------------------------
+  // Issue queue
+  // --------------------------------------------------------------------------
+  rdq_iss_iq u_iq (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .issue_valid (issue_valid),
+      .issue_ready (issue_ready),
+      .issue_opcode(issue_opcode),
+      .issue_format(issue_format),
+      .issue_rm    (issue_rm),
+      .issue_src0  (issue_src0),
+      .issue_src1  (issue_src1),
+      .issue_src2  (issue_src2),
+      .issue_dst   (issue_dst),
+      .issue_tag   (issue_tag),
+      .issue_host  (issue_host),
+      .iq_pop      (iss_fire_is),
+      .iq_flush    (iss_trap_take_cm),
+      .iq_hold     (iss_iq_hold),
+      .iq_valid    (iq_valid),
+      .iq_opcode   (iq_opcode),
+      .iq_format   (iq_format),
+      .iq_rm       (iq_rm),
+      .iq_src0     (iq_src0),
+      .iq_src1     (iq_src1),
+      .iq_src2     (iq_src2),
+      .iq_dst      (iq_dst),
+      .iq_tag      (iq_tag),
+      .iq_host     (iq_host)
+  );
+
+  // --------------------------------------------------------------------------
+  // Decode
+  // --------------------------------------------------------------------------
+  rdq_iss_dec u_dec (
+      .dec_opcode     (iq_opcode),
+      .dec_format     (iq_format),
+      .dec_rm         (iq_rm),
+      .dec_host_rm    (iq_host[RDQ_CR_RM_HI:RDQ_CR_RM_LO]),
+      .cr_rm          (cr_rm),
+      .dec_trap_ill   (dec_trap_ill),
+      .dec_arith      (dec_arith),
+      .dec_pass       (dec_pass),
+      .dec_write_reg  (dec_write_reg),
+      .dec_host_result(dec_host_result),
+      .dec_use_src0   (dec_use_src0),
+      .dec_use_src1   (dec_use_src1),
+      .dec_use_src2   (dec_use_src2),
+      .dec_dst_as_src0(dec_dst_as_src0),
+      .dec_rdcr       (dec_rdcr),
+      .dec_wrcr       (dec_wrcr),
+      .dec_mul        (dec_mul),
+      .dec_mul_k      (dec_mul_k),
+      .dec_rm_resolved(dec_rm_resolved)
+  );
+
+  // --------------------------------------------------------------------------
+  // Operand select
+  // --------------------------------------------------------------------------
+  wire [RDQ_REG_W-1:0] iss_reg0_is = dec_dst_as_src0 ? iq_dst : iq_src0;
+  wire                 iss_use0_is = dec_use_src0 || dec_dst_as_src0;
+
+  assign rf_raddr0 = iss_reg0_is;
+  assign rf_raddr1 = iq_src1;
+  assign rf_raddr2 = iq_src2;
+
+  // E8 result, also forwarded
+  wire [RDQ_DATA_W-1:0] iss_data_e8 = ctl_pass_e8 ? ctl_pass_data_e8 : pak_data_e8;
+  wire [RDQ_FLAG_W-1:0] iss_flags_e8 = ctl_arith_e8 ? pak_flags_e8 : {RDQ_FLAG_W{1'b0}};
+
+  // Producer hits, one per result source
+  wire iss_pipe_hit0_is = iss_valid_e8 && (ctl_index_e8 == sb_producer0);
+  wire iss_pipe_hit1_is = iss_valid_e8 && (ctl_index_e8 == sb_producer1);
+  wire iss_pipe_hit2_is = iss_valid_e8 && (ctl_index_e8 == sb_producer2);
+  wire iss_div_hit0_is = div_wb_valid && (div_wb_index == sb_producer0);
+  wire iss_div_hit1_is = div_wb_valid && (div_wb_index == sb_producer1);
+  wire iss_div_hit2_is = div_wb_valid && (div_wb_index == sb_producer2);
+  wire iss_ldq_hit0_is = ldq_wb_valid && (ldq_wb_index == sb_producer0);
+  wire iss_ldq_hit1_is = ldq_wb_valid && (ldq_wb_index == sb_producer1);
+  wire iss_ldq_hit2_is = ldq_wb_valid && (ldq_wb_index == sb_producer2);
+
+  wire iss_ready0_is = !iss_use0_is || !sb_pending0 || cb_read_done0 || iss_pipe_hit0_is ||
+      iss_div_hit0_is || iss_ldq_hit0_is;
+  wire iss_ready1_is = !dec_use_src1 || !sb_pending1 || cb_read_done1 || iss_pipe_hit1_is ||
+      iss_div_hit1_is || iss_ldq_hit1_is;
+  wire iss_ready2_is = !dec_use_src2 || !sb_pending2 || cb_read_done2 || iss_pipe_hit2_is ||
+      iss_div_hit2_is || iss_ldq_hit2_is;
+
+  reg [RDQ_DATA_W-1:0] iss_data0_is;
+  reg [RDQ_DATA_W-1:0] iss_data1_is;
+  reg [RDQ_DATA_W-1:0] iss_data2_is;
+
+  always @(*) begin
+    if (!sb_pending0) begin
+      iss_data0_is = rf_rdata0;
+    end else if (cb_read_done0) begin
+      iss_data0_is = cb_read_data0;
+    end else if (iss_pipe_hit0_is) begin
+      iss_data0_is = iss_data_e8;
+    end else if (iss_div_hit0_is) begin
+      iss_data0_is = div_wb_data;
+    end else begin
+      iss_data0_is = ldq_wb_data;
+    end
+  end
+
+  always @(*) begin
+    if (!sb_pending1) begin
+      iss_data1_is = rf_rdata1;
+    end else if (cb_read_done1) begin
+      iss_data1_is = cb_read_data1;
+    end else if (iss_pipe_hit1_is) begin
+      iss_data1_is = iss_data_e8;
+    end else if (iss_div_hit1_is) begin
+      iss_data1_is = div_wb_data;
+    end else begin
+      iss_data1_is = ldq_wb_data;
+    end
+  end
+
+  always @(*) begin
+    if (!sb_pending2) begin
+      iss_data2_is = rf_rdata2;
+    end else if (cb_read_done2) begin
+      iss_data2_is = cb_read_data2;
+    end else if (iss_pipe_hit2_is) begin
+      iss_data2_is = iss_data_e8;
+    end else if (iss_div_hit2_is) begin
+      iss_data2_is = div_wb_data;
+    end else begin
+      iss_data2_is = ldq_wb_data;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Issue decision
+  // --------------------------------------------------------------------------
+  wire iss_head_is = iq_valid && !iss_trap_pending_q;
+  wire iss_sources_ready_is = iss_ready0_is && iss_ready1_is && iss_ready2_is;
+  wire iss_slot_conflict_is = dec_mul ? slot_mul_busy : slot_pipe_busy;
+  wire iss_serial_block_is = iss_wrcr_busy_q || (dec_wrcr && (!cb_empty || div_busy));
+
+  assign iss_fire_is = iss_head_is && iss_sources_ready_is && !cb_full && !iss_slot_conflict_is &&
+      !iss_serial_block_is && !iss_trap_take_cm;
+
+  // E1 input flops
+  always @(posedge clk) begin
+    if (iss_fire_is) begin
+      iss_src0_e1 <= iss_data0_is;
+      iss_src1_e1 <= iss_data1_is;
+      iss_src2_e1 <= iss_data2_is;
+      iss_host_e1 <= iq_host;
+    end
+  end
+
+  // A control register write holds every younger operation until it commits.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iss_wrcr_busy_q <= 1'b0;
+    end else if (iss_trap_take_cm) begin
+      iss_wrcr_busy_q <= 1'b0;
+    end else if (iss_fire_is && dec_wrcr) begin
+      iss_wrcr_busy_q <= 1'b1;
+    end else if (iss_commit_cm && cb_head_wrcr) begin
+      iss_wrcr_busy_q <= 1'b0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Scoreboard
+  // --------------------------------------------------------------------------
+  rdq_iss_sb u_sb (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sb_set        (iss_fire_is && dec_write_reg),
+      .sb_set_reg    (iq_dst),
+      .sb_set_index  (cb_tail),
+      .sb_clear      (rf_wen0),
+      .sb_clear_reg  (cb_head_dst),
+      .sb_clear_index(cb_head),
+      .sb_flush      (iss_trap_take_cm),
+      .sb_query_reg0 (iss_reg0_is),
+      .sb_query_reg1 (iq_src1),
+      .sb_query_reg2 (iq_src2),
+      .sb_pending0   (sb_pending0),
+      .sb_pending1   (sb_pending1),
+      .sb_pending2   (sb_pending2),
+      .sb_producer0  (sb_producer0),
+      .sb_producer1  (sb_producer1),
+      .sb_producer2  (sb_producer2)
+  );
+
+  // --------------------------------------------------------------------------
+  // Multiplier E4 slots
+  // --------------------------------------------------------------------------
+  rdq_iss_slot u_slot (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_flush    (iss_trap_take_cm),
+      .slot_reserve  (iss_fire_is && dec_mul),
+      .slot_k        (dec_mul_k),
+      .slot_pipe_busy(slot_pipe_busy),
+      .slot_mul_busy (slot_mul_busy)
+  );
+
+  // --------------------------------------------------------------------------
+  // Control line
+  // --------------------------------------------------------------------------
+  rdq_iss_ctl u_ctl (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ctl_flush       (iss_trap_take_cm),
+      .ctl_issue       (iss_fire_is),
+      .ctl_opcode      (iq_opcode),
+      .ctl_format      (iq_format),
+      .ctl_rm          (dec_rm_resolved),
+      .ctl_index       (cb_tail),
+      .ctl_arith       (dec_arith),
+      .ctl_pass        (dec_pass),
+      .ctl_src0_e1     (iss_src0_e1),
+      .ctl_host_e1     (iss_host_e1),
+      .ctl_valid_all   (ctl_valid_all),
+      .ctl_opcode_all  (ctl_opcode_all),
+      .ctl_format_all  (ctl_format_all),
+      .ctl_rm_all      (ctl_rm_all),
+      .ctl_index_e8    (ctl_index_e8),
+      .ctl_arith_e8    (ctl_arith_e8),
+      .ctl_pass_e8     (ctl_pass_e8),
+      .ctl_pass_data_e8(ctl_pass_data_e8)
+  );
+
+  // Stage outputs
+  assign iss_valid_e1 = ctl_valid_all[0];
+  assign iss_valid_e2 = ctl_valid_all[1];
+  assign iss_valid_e3 = ctl_valid_all[2];
+  assign iss_valid_e4 = ctl_valid_all[3];
+  assign iss_valid_e5 = ctl_valid_all[4];
+  assign iss_valid_e6 = ctl_valid_all[5];
+  assign iss_valid_e7 = ctl_valid_all[6];
+  assign iss_valid_e8 = ctl_valid_all[7];
+  assign iss_opcode_e1 = ctl_opcode_all[0*RDQ_OPC_W+:RDQ_OPC_W];
+  assign iss_opcode_e2 = ctl_opcode_all[1*RDQ_OPC_W+:RDQ_OPC_W];
+  assign iss_opcode_e3 = ctl_opcode_all[2*RDQ_OPC_W+:RDQ_OPC_W];
+  assign iss_opcode_e4 = ctl_opcode_all[3*RDQ_OPC_W+:RDQ_OPC_W];
+  assign iss_opcode_e5 = ctl_opcode_all[4*RDQ_OPC_W+:RDQ_OPC_W];
+  assign iss_opcode_e6 = ctl_opcode_all[5*RDQ_OPC_W+:RDQ_OPC_W];
+  assign iss_opcode_e7 = ctl_opcode_all[6*RDQ_OPC_W+:RDQ_OPC_W];
+  assign iss_opcode_e8 = ctl_opcode_all[7*RDQ_OPC_W+:RDQ_OPC_W];
+  assign iss_format_e1 = ctl_format_all[0*RDQ_FMT_W+:RDQ_FMT_W];
+  assign iss_format_e2 = ctl_format_all[1*RDQ_FMT_W+:RDQ_FMT_W];
+  assign iss_format_e3 = ctl_format_all[2*RDQ_FMT_W+:RDQ_FMT_W];
+  assign iss_format_e4 = ctl_format_all[3*RDQ_FMT_W+:RDQ_FMT_W];
+  assign iss_format_e5 = ctl_format_all[4*RDQ_FMT_W+:RDQ_FMT_W];
+  assign iss_format_e6 = ctl_format_all[5*RDQ_FMT_W+:RDQ_FMT_W];
+  assign iss_format_e7 = ctl_format_all[6*RDQ_FMT_W+:RDQ_FMT_W];
+  assign iss_format_e8 = ctl_format_all[7*RDQ_FMT_W+:RDQ_FMT_W];
+  assign iss_rm_e1 = ctl_rm_all[0*RDQ_RM_W+:RDQ_RM_W];
+  assign iss_rm_e2 = ctl_rm_all[1*RDQ_RM_W+:RDQ_RM_W];
+  assign iss_rm_e3 = ctl_rm_all[2*RDQ_RM_W+:RDQ_RM_W];
+  assign iss_rm_e4 = ctl_rm_all[3*RDQ_RM_W+:RDQ_RM_W];
+  assign iss_rm_e5 = ctl_rm_all[4*RDQ_RM_W+:RDQ_RM_W];
+  assign iss_rm_e6 = ctl_rm_all[5*RDQ_RM_W+:RDQ_RM_W];
+  assign iss_rm_e7 = ctl_rm_all[6*RDQ_RM_W+:RDQ_RM_W];
+  assign iss_rm_e8 = ctl_rm_all[7*RDQ_RM_W+:RDQ_RM_W];
+
+  // --------------------------------------------------------------------------
+  // Completion buffer
+  // --------------------------------------------------------------------------
+  rdq_iss_cb u_cb (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cb_flush            (iss_trap_take_cm),
+      .cb_alloc            (iss_fire_is),
+      .cb_alloc_tag        (iq_tag),
+      .cb_alloc_dst        (iq_dst),
+      .cb_alloc_write_reg  (dec_write_reg),
+      .cb_alloc_host_result(dec_host_result),
+      .cb_alloc_ill        (dec_trap_ill),
+      .cb_alloc_rdcr       (dec_rdcr),
+      .cb_alloc_wrcr       (dec_wrcr),
+      .cb_tail             (cb_tail),
+      .cb_full             (cb_full),
+      .cb_empty            (cb_empty),
+      .cb_pipe_wb          (iss_valid_e8),
+      .cb_pipe_index       (ctl_index_e8),
+      .cb_pipe_data        (iss_data_e8),
+      .cb_pipe_flags       (iss_flags_e8),
+      .cb_pipe_tag         (cb_pipe_tag),
+      .div_wb_valid        (div_wb_valid),
+      .div_wb_index        (div_wb_index),
+      .div_wb_data         (div_wb_data),
+      .div_wb_flags        (div_wb_flags),
+      .ldq_wb_valid        (ldq_wb_valid),
+      .ldq_wb_index        (ldq_wb_index),
+      .ldq_wb_data         (ldq_wb_data),
+      .ldq_wb_error        (ldq_wb_error),
+      .cb_read_index0      (sb_producer0),
+      .cb_read_index1      (sb_producer1),
+      .cb_read_index2      (sb_producer2),
+      .cb_read_done0       (cb_read_done0),
+      .cb_read_done1       (cb_read_done1),
+      .cb_read_done2       (cb_read_done2),
+      .cb_read_data0       (cb_read_data0),
+      .cb_read_data1       (cb_read_data1),
+      .cb_read_data2       (cb_read_data2),
+      .cb_commit           (iss_commit_cm),
+      .cb_head             (cb_head),
+      .cb_head_valid       (cb_head_valid),
+      .cb_head_done        (cb_head_done),
+      .cb_head_tag         (cb_head_tag),
+      .cb_head_dst         (cb_head_dst),
+      .cb_head_write_reg   (cb_head_write_reg),
+      .cb_head_host_result (cb_head_host_result),
+      .cb_head_ill         (cb_head_ill),
+      .cb_head_load_error  (cb_head_load_error),
+      .cb_head_rdcr        (cb_head_rdcr),
+      .cb_head_wrcr        (cb_head_wrcr),
+      .cb_head_data        (cb_head_data),
+      .cb_head_flags       (cb_head_flags)
+  );
+
+  // --------------------------------------------------------------------------
+  // Commit and traps
+  // --------------------------------------------------------------------------
+  // A control register read waits at the head until no early-committed
+  // divide is left, so that the sticky flags it returns are complete.
+  assign iss_commit_cm = cb_head_valid && cb_head_done && !rq_full && !(cb_head_rdcr && div_early_busy);
+  wire [RDQ_FLAG_W-1:0] iss_trap_flags_cm = cb_head_flags & cr_enables;
+  wire iss_trap_cm = cb_head_ill || cb_head_load_error || (|iss_trap_flags_cm);
+  wire iss_retire_cm = iss_commit_cm && !iss_trap_cm;
+  reg [RDQ_CAUSE_W-1:0] iss_cause_cm;
+
+  always @(*) begin
+    if (cb_head_ill) begin
+      iss_cause_cm = RDQ_CAUSE_ILL;
+    end else if (cb_head_load_error) begin
+      iss_cause_cm = RDQ_CAUSE_LDERR;
+    end else if (iss_trap_flags_cm[RDQ_FLAG_NV]) begin
+      iss_cause_cm = RDQ_CAUSE_NV;
+    end else if (iss_trap_flags_cm[RDQ_FLAG_DZ]) begin
+      iss_cause_cm = RDQ_CAUSE_DZ;
+    end else if (iss_trap_flags_cm[RDQ_FLAG_OF]) begin
+      iss_cause_cm = RDQ_CAUSE_OF;
+    end else if (iss_trap_flags_cm[RDQ_FLAG_UF]) begin
+      iss_cause_cm = RDQ_CAUSE_UF;
+    end else if (iss_trap_flags_cm[RDQ_FLAG_NX]) begin
+      iss_cause_cm = RDQ_CAUSE_NX;
+    end else begin
+      iss_cause_cm = RDQ_CAUSE_NONE;
+    end
+  end
+
+  assign iss_trap_take_cm = iss_commit_cm && iss_trap_cm;
+
+  // Register write
+  assign rf_wen0 = iss_retire_cm && cb_head_write_reg;
+  assign rf_waddr0 = cb_head_dst;
+  assign rf_wdata0 = cb_head_data;
+
+  // Host result of the report
+  reg [RDQ_HOST_W-1:0] iss_host_cm;
+
+  always @(*) begin
+    if (iss_trap_cm) begin
+      iss_host_cm = {RDQ_HOST_W{1'b0}};
+    end else if (cb_head_rdcr) begin
+      iss_host_cm = cr_value;
+    end else if (cb_head_host_result) begin
+      iss_host_cm = cb_head_data[RDQ_HOST_W-1:0];
+    end else begin
+      iss_host_cm = {RDQ_HOST_W{1'b0}};
+    end
+  end
+
+  // Trap hold until the acknowledge
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iss_trap_pending_q <= 1'b0;
+    end else if (iss_trap_take_cm) begin
+      iss_trap_pending_q <= 1'b1;
+    end else if (trap_ack) begin
+      iss_trap_pending_q <= 1'b0;
+    end
+  end
+
+  assign iss_iq_hold = iss_trap_take_cm || (iss_trap_pending_q && !trap_ack);
+
+  // --------------------------------------------------------------------------
+  // Control register
+  // --------------------------------------------------------------------------
+  rdq_iss_cr u_cr (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cr_sticky      (iss_retire_cm),
+      .cr_sticky_flags(cb_head_flags),
+      .cr_write       (iss_retire_cm && cb_head_wrcr),
+      .cr_write_value (cb_head_data[RDQ_HOST_W-1:0]),
+      .cr_value       (cr_value),
+      .cr_enables     (cr_enables),
+      .cr_rm          (cr_rm)
+  );
+
+  // --------------------------------------------------------------------------
+  // Report queue
+  // --------------------------------------------------------------------------
+  rdq_iss_rq u_rq (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rq_push      (iss_commit_cm),
+      .rq_push_tag  (cb_head_tag),
+      .rq_push_flags(cb_head_flags),
+      .rq_push_trap (iss_trap_cm),
+      .rq_push_cause(iss_cause_cm),
+      .rq_push_host (iss_host_cm),
+      .rq_full      (rq_full),
+      .retire_valid (retire_valid),
+      .retire_ready (retire_ready),
+      .retire_tag   (retire_tag),
+      .retire_flags (retire_flags),
+      .retire_trap  (retire_trap),
+      .retire_cause (retire_cause),
+      .retire_host  (retire_host)
+  );
+
+  // --------------------------------------------------------------------------
+  // Observation
+  // --------------------------------------------------------------------------
+  assign iss_obs_is_fire = iss_fire_is;
+  assign iss_obs_is_tag = iq_tag;
+  assign iss_obs_wb_fire = iss_valid_e8 && !iss_trap_take_cm;
+  assign iss_obs_wb_tag = cb_pipe_tag;
+  assign iss_obs_stall_struct = iss_head_is && iss_sources_ready_is && (cb_full || iss_slot_conflict_is);
+
+endmodule

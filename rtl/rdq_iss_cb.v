@@ -1,0 +1,310 @@
+// ============================================================================
+// rdq_iss_cb.v : completion buffer, 16 entries in program order
+// ============================================================================
+
+module rdq_iss_cb (
+    clk,
+    rst_n,
+    cb_flush,
+    cb_alloc,
+    cb_alloc_tag,
+    cb_alloc_dst,
+    cb_alloc_write_reg,
+    cb_alloc_host_result,
+    cb_alloc_ill,
+    cb_alloc_rdcr,
+    cb_alloc_wrcr,
+    cb_tail,
+    cb_full,
+    cb_empty,
+    cb_pipe_wb,
+    cb_pipe_index,
+    cb_pipe_data,
+    cb_pipe_flags,
+    cb_pipe_tag,
+    div_wb_valid,
+    div_wb_index,
+    div_wb_data,
+    div_wb_flags,
+    ldq_wb_valid,
+    ldq_wb_index,
+    ldq_wb_data,
+    ldq_wb_error,
+    cb_read_index0,
+    cb_read_index1,
+    cb_read_index2,
+    cb_read_done0,
+    cb_read_done1,
+    cb_read_done2,
+    cb_read_data0,
+    cb_read_data1,
+    cb_read_data2,
+    cb_commit,
+    cb_head,
+    cb_head_valid,
+    cb_head_done,
+    cb_head_tag,
+    cb_head_dst,
+    cb_head_write_reg,
+    cb_head_host_result,
+    cb_head_ill,
+    cb_head_load_error,
+    cb_head_rdcr,
+    cb_head_wrcr,
+    cb_head_data,
+    cb_head_flags
+);
+
+  `include "rdq_defs.vh"
+
+  localparam integer CB_CNT_W = RDQ_CB_IDX_W + 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire cb_flush;
+
+  // Allocation at issue
+  input wire cb_alloc;
+  input wire [RDQ_TAG_W-1:0] cb_alloc_tag;
+  input wire [RDQ_REG_W-1:0] cb_alloc_dst;
+  input wire cb_alloc_write_reg;
+  input wire cb_alloc_host_result;
+  input wire cb_alloc_ill;
+  input wire cb_alloc_rdcr;
+  input wire cb_alloc_wrcr;
+  output wire [RDQ_CB_IDX_W-1:0] cb_tail;
+  output wire cb_full;
+  output wire cb_empty;
+
+  // Pipeline write at E8
+  input wire cb_pipe_wb;
+  input wire [RDQ_CB_IDX_W-1:0] cb_pipe_index;
+  input wire [RDQ_DATA_W-1:0] cb_pipe_data;
+  input wire [RDQ_FLAG_W-1:0] cb_pipe_flags;
+  output wire [RDQ_TAG_W-1:0] cb_pipe_tag;
+
+  // Divide engine write
+  input wire div_wb_valid;
+  input wire [RDQ_CB_IDX_W-1:0] div_wb_index;
+  input wire [RDQ_DATA_W-1:0] div_wb_data;
+  input wire [RDQ_FLAG_W-1:0] div_wb_flags;
+
+  // Load return write
+  input wire ldq_wb_valid;
+  input wire [RDQ_CB_IDX_W-1:0] ldq_wb_index;
+  input wire [RDQ_DATA_W-1:0] ldq_wb_data;
+  input wire ldq_wb_error;
+
+  // Operand reads at issue
+  input wire [RDQ_CB_IDX_W-1:0] cb_read_index0;
+  input wire [RDQ_CB_IDX_W-1:0] cb_read_index1;
+  input wire [RDQ_CB_IDX_W-1:0] cb_read_index2;
+  output wire cb_read_done0;
+  output wire cb_read_done1;
+  output wire cb_read_done2;
+  output wire [RDQ_DATA_W-1:0] cb_read_data0;
+  output wire [RDQ_DATA_W-1:0] cb_read_data1;
+  output wire [RDQ_DATA_W-1:0] cb_read_data2;
+
+  // Head entry and commit
+  input wire cb_commit;
+  output wire [RDQ_CB_IDX_W-1:0] cb_head;
+  output wire cb_head_valid;
+  output wire cb_head_done;
+  output wire [RDQ_TAG_W-1:0] cb_head_tag;
+  output wire [RDQ_REG_W-1:0] cb_head_dst;
+  output wire cb_head_write_reg;
+  output wire cb_head_host_result;
+  output wire cb_head_ill;
+  output wire cb_head_load_error;
+  output wire cb_head_rdcr;
+  output wire cb_head_wrcr;
+  output wire [RDQ_DATA_W-1:0] cb_head_data;
+  output wire [RDQ_FLAG_W-1:0] cb_head_flags;
+
+  // --------------------------------------------------------------------------
+  // Pointers
+  // --------------------------------------------------------------------------
+  reg [RDQ_CB_IDX_W-1:0] cb_head_q;
+  reg [RDQ_CB_IDX_W-1:0] cb_tail_q;
+  reg [    CB_CNT_W-1:0] cb_count_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cb_head_q  <= {RDQ_CB_IDX_W{1'b0}};
+      cb_tail_q  <= {RDQ_CB_IDX_W{1'b0}};
+      cb_count_q <= {CB_CNT_W{1'b0}};
+    end else if (cb_flush) begin
+      cb_head_q  <= {RDQ_CB_IDX_W{1'b0}};
+      cb_tail_q  <= {RDQ_CB_IDX_W{1'b0}};
+      cb_count_q <= {CB_CNT_W{1'b0}};
+    end else begin
+      if (cb_alloc) begin
+        cb_tail_q <= cb_tail_q + 1'b1;
+      end
+      if (cb_commit) begin
+        cb_head_q <= cb_head_q + 1'b1;
+      end
+      if (cb_alloc && !cb_commit) begin
+        cb_count_q <= cb_count_q + 1'b1;
+      end else if (cb_commit && !cb_alloc) begin
+        cb_count_q <= cb_count_q - 1'b1;
+      end
+    end
+  end
+
+  assign cb_tail  = cb_tail_q;
+  assign cb_head  = cb_head_q;
+  assign cb_full  = (cb_count_q == RDQ_CB_DEPTH[CB_CNT_W-1:0]);
+  assign cb_empty = (cb_count_q == {CB_CNT_W{1'b0}});
+
+  // --------------------------------------------------------------------------
+  // Entries
+  // --------------------------------------------------------------------------
+  wire [           RDQ_CB_DEPTH-1:0] cb_valid;
+  wire [           RDQ_CB_DEPTH-1:0] cb_done;
+  wire [RDQ_CB_DEPTH*RDQ_DATA_W-1:0] cb_data_all;
+  wire [RDQ_CB_DEPTH*RDQ_FLAG_W-1:0] cb_flags_all;
+  wire [ RDQ_CB_DEPTH*RDQ_TAG_W-1:0] cb_tag_all;
+  wire [ RDQ_CB_DEPTH*RDQ_REG_W-1:0] cb_dst_all;
+  wire [           RDQ_CB_DEPTH-1:0] cb_write_reg_all;
+  wire [           RDQ_CB_DEPTH-1:0] cb_host_result_all;
+  wire [           RDQ_CB_DEPTH-1:0] cb_ill_all;
+  wire [           RDQ_CB_DEPTH-1:0] cb_load_error_all;
+  wire [           RDQ_CB_DEPTH-1:0] cb_rdcr_all;
+  wire [           RDQ_CB_DEPTH-1:0] cb_wrcr_all;
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < RDQ_CB_DEPTH; entry = entry + 1) begin : gen_entry
+      reg                   valid_q;
+      reg                   done_q;
+      reg                   write_reg_q;
+      reg                   host_result_q;
+      reg                   ill_q;
+      reg                   load_error_q;
+      reg                   rdcr_q;
+      reg                   wrcr_q;
+      reg  [ RDQ_TAG_W-1:0] tag_q;
+      reg  [ RDQ_REG_W-1:0] dst_q;
+      reg  [RDQ_DATA_W-1:0] data_q;
+      reg  [RDQ_FLAG_W-1:0] flags_q;
+
+      wire                  alloc_hit = cb_alloc && (cb_tail_q == entry);
+      wire                  commit_hit = cb_commit && (cb_head_q == entry);
+      wire                  pipe_hit = cb_pipe_wb && (cb_pipe_index == entry) && valid_q;
+      wire                  div_hit = div_wb_valid && (div_wb_index == entry) && valid_q;
+      wire                  load_hit = ldq_wb_valid && (ldq_wb_index == entry) && valid_q;
+
+      // Valid and done
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          valid_q <= 1'b0;
+          done_q  <= 1'b0;
+        end else if (cb_flush) begin
+          valid_q <= 1'b0;
+          done_q  <= 1'b0;
+        end else if (alloc_hit) begin
+          valid_q <= 1'b1;
+          done_q  <= 1'b0;
+        end else if (commit_hit) begin
+          valid_q <= 1'b0;
+          done_q  <= 1'b0;
+        end else if (pipe_hit || div_hit || load_hit) begin
+          done_q <= 1'b1;
+        end
+      end
+
+      // Fields known at issue
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          write_reg_q   <= 1'b0;
+          host_result_q <= 1'b0;
+          ill_q         <= 1'b0;
+          rdcr_q        <= 1'b0;
+          wrcr_q        <= 1'b0;
+        end else if (alloc_hit) begin
+          write_reg_q   <= cb_alloc_write_reg;
+          host_result_q <= cb_alloc_host_result;
+          ill_q         <= cb_alloc_ill;
+          rdcr_q        <= cb_alloc_rdcr;
+          wrcr_q        <= cb_alloc_wrcr;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (alloc_hit) begin
+          tag_q <= cb_alloc_tag;
+          dst_q <= cb_alloc_dst;
+        end
+      end
+
+      // Result
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          load_error_q <= 1'b0;
+        end else if (alloc_hit) begin
+          load_error_q <= 1'b0;
+        end else if (load_hit) begin
+          load_error_q <= ldq_wb_error;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (pipe_hit) begin
+          data_q  <= cb_pipe_data;
+          flags_q <= cb_pipe_flags;
+        end else if (div_hit) begin
+          data_q  <= div_wb_data;
+          flags_q <= div_wb_flags;
+        end else if (load_hit) begin
+          data_q  <= ldq_wb_data;
+          flags_q <= {RDQ_FLAG_W{1'b0}};
+        end
+      end
+
+      assign cb_valid[entry]                            = valid_q;
+      assign cb_done[entry]                             = done_q;
+      assign cb_write_reg_all[entry]                    = write_reg_q;
+      assign cb_host_result_all[entry]                  = host_result_q;
+      assign cb_ill_all[entry]                          = ill_q;
+      assign cb_load_error_all[entry]                   = load_error_q;
+      assign cb_rdcr_all[entry]                         = rdcr_q;
+      assign cb_wrcr_all[entry]                         = wrcr_q;
+      assign cb_tag_all[entry*RDQ_TAG_W+:RDQ_TAG_W]     = tag_q;
+      assign cb_dst_all[entry*RDQ_REG_W+:RDQ_REG_W]     = dst_q;
+      assign cb_data_all[entry*RDQ_DATA_W+:RDQ_DATA_W]  = data_q;
+      assign cb_flags_all[entry*RDQ_FLAG_W+:RDQ_FLAG_W] = flags_q;
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Operand reads
+  // --------------------------------------------------------------------------
+  assign cb_read_done0       = cb_done[cb_read_index0];
+  assign cb_read_done1       = cb_done[cb_read_index1];
+  assign cb_read_done2       = cb_done[cb_read_index2];
+  assign cb_read_data0       = cb_data_all[cb_read_index0*RDQ_DATA_W+:RDQ_DATA_W];
+  assign cb_read_data1       = cb_data_all[cb_read_index1*RDQ_DATA_W+:RDQ_DATA_W];
+  assign cb_read_data2       = cb_data_all[cb_read_index2*RDQ_DATA_W+:RDQ_DATA_W];
+
+  // --------------------------------------------------------------------------
+  // Head
+  // --------------------------------------------------------------------------
+  assign cb_head_valid       = cb_valid[cb_head_q];
+  assign cb_head_done        = cb_done[cb_head_q];
+  assign cb_head_tag         = cb_tag_all[cb_head_q*RDQ_TAG_W+:RDQ_TAG_W];
+  assign cb_head_dst         = cb_dst_all[cb_head_q*RDQ_REG_W+:RDQ_REG_W];
+  assign cb_head_write_reg   = cb_write_reg_all[cb_head_q];
+  assign cb_head_host_result = cb_host_result_all[cb_head_q];
+  assign cb_head_ill         = cb_ill_all[cb_head_q];
+  assign cb_head_load_error  = cb_load_error_all[cb_head_q];
+  assign cb_head_rdcr        = cb_rdcr_all[cb_head_q];
+  assign cb_head_wrcr        = cb_wrcr_all[cb_head_q];
+  assign cb_head_data        = cb_data_all[cb_head_q*RDQ_DATA_W+:RDQ_DATA_W];
+  assign cb_head_flags       = cb_flags_all[cb_head_q*RDQ_FLAG_W+:RDQ_FLAG_W];
+
+  // Tag of the pipeline write, for the observation nets
+  assign cb_pipe_tag         = cb_tag_all[cb_pipe_index*RDQ_TAG_W+:RDQ_TAG_W];
+
+endmodule

@@ -1,0 +1,121 @@
+// ============================================================================
+// rdq_iss_rq.v : report queue, 64 entries, drives the retire port
+// ============================================================================
+
+module rdq_iss_rq (
+    clk,
+    rst_n,
+    rq_push,
+    rq_push_tag,
+    rq_push_flags,
+    rq_push_trap,
+    rq_push_cause,
+    rq_push_host,
+    rq_full,
+    retire_valid,
+    retire_ready,
+    retire_tag,
+    retire_flags,
+    retire_trap,
+    retire_cause,
+    retire_host
+);
+
+  `include "rdq_defs.vh"
+
+  localparam integer RQ_CNT_W = RDQ_RQ_IDX_W + 1;
+
+  // Entry layout
+  localparam integer RQ_HOST_LO = 0;
+  localparam integer RQ_CAUSE_LO = RQ_HOST_LO + RDQ_HOST_W;
+  localparam integer RQ_TRAP_BIT = RQ_CAUSE_LO + RDQ_CAUSE_W;
+  localparam integer RQ_FLAGS_LO = RQ_TRAP_BIT + 1;
+  localparam integer RQ_TAG_LO = RQ_FLAGS_LO + RDQ_FLAG_W;
+  localparam integer RQ_W = RQ_TAG_LO + RDQ_TAG_W;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Commit side
+  input wire rq_push;
+  input wire [RDQ_TAG_W-1:0] rq_push_tag;
+  input wire [RDQ_FLAG_W-1:0] rq_push_flags;
+  input wire rq_push_trap;
+  input wire [RDQ_CAUSE_W-1:0] rq_push_cause;
+  input wire [RDQ_HOST_W-1:0] rq_push_host;
+  output wire rq_full;
+
+  // Retire port
+  output wire retire_valid;
+  input wire retire_ready;
+  output wire [RDQ_TAG_W-1:0] retire_tag;
+  output wire [RDQ_FLAG_W-1:0] retire_flags;
+  output wire retire_trap;
+  output wire [RDQ_CAUSE_W-1:0] retire_cause;
+  output wire [RDQ_HOST_W-1:0] retire_host;
+
+  // --------------------------------------------------------------------------
+  // Pointers
+  // --------------------------------------------------------------------------
+  reg  [RDQ_RQ_IDX_W-1:0] rq_head_q;
+  reg  [RDQ_RQ_IDX_W-1:0] rq_tail_q;
+  reg  [    RQ_CNT_W-1:0] rq_count_q;
+
+  wire                    rq_pop = retire_valid && retire_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_head_q  <= {RDQ_RQ_IDX_W{1'b0}};
+      rq_tail_q  <= {RDQ_RQ_IDX_W{1'b0}};
+      rq_count_q <= {RQ_CNT_W{1'b0}};
+    end else begin
+      if (rq_push) begin
+        rq_tail_q <= rq_tail_q + 1'b1;
+      end
+      if (rq_pop) begin
+        rq_head_q <= rq_head_q + 1'b1;
+      end
+      if (rq_push && !rq_pop) begin
+        rq_count_q <= rq_count_q + 1'b1;
+      end else if (rq_pop && !rq_push) begin
+        rq_count_q <= rq_count_q - 1'b1;
+      end
+    end
+  end
+
+  assign rq_full      = (rq_count_q == RDQ_RQ_DEPTH[RQ_CNT_W-1:0]);
+  assign retire_valid = (rq_count_q != {RQ_CNT_W{1'b0}});
+
+  // --------------------------------------------------------------------------
+  // Entries
+  // --------------------------------------------------------------------------
+  wire [RQ_W-1:0] rq_in = {rq_push_tag, rq_push_flags, rq_push_trap, rq_push_cause, rq_push_host};
+  wire [RDQ_RQ_DEPTH*RQ_W-1:0] rq_all;
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < RDQ_RQ_DEPTH; entry = entry + 1) begin : gen_entry
+      reg [RQ_W-1:0] report_q;
+
+      always @(posedge clk) begin
+        if (rq_push && (rq_tail_q == entry)) begin
+          report_q <= rq_in;
+        end
+      end
+
+      assign rq_all[entry*RQ_W+:RQ_W] = report_q;
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Head report
+  // --------------------------------------------------------------------------
+  wire [RQ_W-1:0] rq_head = rq_all[rq_head_q*RQ_W+:RQ_W];
+
+  assign retire_tag   = rq_head[RQ_TAG_LO+:RDQ_TAG_W];
+  assign retire_flags = rq_head[RQ_FLAGS_LO+:RDQ_FLAG_W];
+  assign retire_trap  = rq_head[RQ_TRAP_BIT];
+  assign retire_cause = rq_head[RQ_CAUSE_LO+:RDQ_CAUSE_W];
+  assign retire_host  = rq_head[RQ_HOST_LO+:RDQ_HOST_W];
+
+endmodule

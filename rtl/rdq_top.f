@@ -1,0 +1,32 @@
+// ============================================================================
+// rdq_top.f : shipped RTL of rdq_top
+// ============================================================================
++incdir+rtl/include
+rtl/rdq_top.v
+rtl/rdq_rst_sync.v
+rtl/rdq_iss.v
+rtl/rdq_iss_iq.v
+rtl/rdq_iss_dec.v
+rtl/rdq_iss_sb.v
+rtl/rdq_iss_slot.v
+rtl/rdq_iss_ctl.v
+rtl/rdq_iss_cb.v
+rtl/rdq_iss_cr.v
+rtl/rdq_iss_rq.v
+rtl/rdq_rf.v
+rtl/rdq_unp.v
+rtl/rdq_dpd_dec.v
+rtl/rdq_lzc.v
+rtl/rdq_lzc_dig.v
+rtl/rdq_aln.v
+rtl/rdq_aln_spec.v
+rtl/rdq_aln_shl.v
+rtl/rdq_aln_shr.v
+rtl/rdq_add.v
+rtl/rdq_add_lza.v
+rtl/rdq_pfx.v
+rtl/rdq_rnd.v
+rtl/rdq_rnd_dec.v
+rtl/rdq_rnd_inc.v
+rtl/rdq_pak.v
+rtl/rdq_dpd_enc.v

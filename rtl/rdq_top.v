@@ -1,0 +1,594 @@
+// ============================================================================
+// rdq_top.v : Rochava-DFPU top level
+// ============================================================================
+
+module rdq_top (
+    clk,
+    rst_n,
+    issue_valid,
+    issue_ready,
+    issue_opcode,
+    issue_format,
+    issue_rm,
+    issue_src0,
+    issue_src1,
+    issue_src2,
+    issue_dst,
+    issue_tag,
+    issue_host,
+    retire_valid,
+    retire_ready,
+    retire_tag,
+    retire_flags,
+    retire_trap,
+    retire_cause,
+    retire_host,
+    trap_ack,
+    mreq_valid,
+    mreq_ready,
+    mreq_write,
+    mreq_size,
+    mreq_addr,
+    mreq_tag,
+    mreq_wdata,
+    mrsp_valid,
+    mrsp_tag,
+    mrsp_data,
+    mrsp_error
+);
+
+  `include "rdq_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Issue port
+  input wire issue_valid;
+  output wire issue_ready;
+  input wire [RDQ_OPC_W-1:0] issue_opcode;
+  input wire [RDQ_FMT_W-1:0] issue_format;
+  input wire [RDQ_RM_W-1:0] issue_rm;
+  input wire [RDQ_REG_W-1:0] issue_src0;
+  input wire [RDQ_REG_W-1:0] issue_src1;
+  input wire [RDQ_REG_W-1:0] issue_src2;
+  input wire [RDQ_REG_W-1:0] issue_dst;
+  input wire [RDQ_TAG_W-1:0] issue_tag;
+  input wire [RDQ_HOST_W-1:0] issue_host;
+
+  // Retire port
+  output wire retire_valid;
+  input wire retire_ready;
+  output wire [RDQ_TAG_W-1:0] retire_tag;
+  output wire [RDQ_FLAG_W-1:0] retire_flags;
+  output wire retire_trap;
+  output wire [RDQ_CAUSE_W-1:0] retire_cause;
+  output wire [RDQ_HOST_W-1:0] retire_host;
+  input wire trap_ack;
+
+  // Memory port
+  // The load and store queues are not in the design yet. Requests are held
+  // off and responses are ignored until they are.
+  output wire mreq_valid;
+  output wire mreq_write;
+  output wire [RDQ_MSIZE_W-1:0] mreq_size;
+  output wire [RDQ_ADDR_W-1:0] mreq_addr;
+  output wire [RDQ_MTAG_W-1:0] mreq_tag;
+  output wire [RDQ_DATA_W-1:0] mreq_wdata;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire mreq_ready;
+  input wire mrsp_valid;
+  input wire [RDQ_MTAG_W-1:0] mrsp_tag;
+  input wire [RDQ_DATA_W-1:0] mrsp_data;
+  input wire mrsp_error;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // --------------------------------------------------------------------------
+  // Reset
+  // --------------------------------------------------------------------------
+  wire rst_sync_n;
+
+  rdq_rst_sync u_rst_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n)
+  );
+
+  // --------------------------------------------------------------------------
+  // Nets
+  // --------------------------------------------------------------------------
+  // Control line
+  // Every stage of the control line is brought out, and each unit takes
+  // only the stages it needs.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire iss_valid_e1;
+  wire iss_valid_e2;
+  wire iss_valid_e3;
+  wire iss_valid_e4;
+  wire iss_valid_e5;
+  wire iss_valid_e6;
+  wire iss_valid_e7;
+  wire iss_valid_e8;
+  wire [RDQ_OPC_W-1:0] iss_opcode_e1;
+  wire [RDQ_OPC_W-1:0] iss_opcode_e2;
+  wire [RDQ_OPC_W-1:0] iss_opcode_e3;
+  wire [RDQ_OPC_W-1:0] iss_opcode_e4;
+  wire [RDQ_OPC_W-1:0] iss_opcode_e5;
+  wire [RDQ_OPC_W-1:0] iss_opcode_e6;
+  wire [RDQ_OPC_W-1:0] iss_opcode_e7;
+  wire [RDQ_OPC_W-1:0] iss_opcode_e8;
+  wire [RDQ_FMT_W-1:0] iss_format_e1;
+  wire [RDQ_FMT_W-1:0] iss_format_e2;
+  wire [RDQ_FMT_W-1:0] iss_format_e3;
+  wire [RDQ_FMT_W-1:0] iss_format_e4;
+  wire [RDQ_FMT_W-1:0] iss_format_e5;
+  wire [RDQ_FMT_W-1:0] iss_format_e6;
+  wire [RDQ_FMT_W-1:0] iss_format_e7;
+  wire [RDQ_FMT_W-1:0] iss_format_e8;
+  wire [RDQ_RM_W-1:0] iss_rm_e1;
+  wire [RDQ_RM_W-1:0] iss_rm_e2;
+  wire [RDQ_RM_W-1:0] iss_rm_e3;
+  wire [RDQ_RM_W-1:0] iss_rm_e4;
+  wire [RDQ_RM_W-1:0] iss_rm_e5;
+  wire [RDQ_RM_W-1:0] iss_rm_e6;
+  wire [RDQ_RM_W-1:0] iss_rm_e7;
+  wire [RDQ_RM_W-1:0] iss_rm_e8;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Operands
+  wire [RDQ_DATA_W-1:0] iss_src0_e1;
+  wire [RDQ_DATA_W-1:0] iss_src1_e1;
+  wire [RDQ_DATA_W-1:0] iss_src2_e1;
+  // Host data reaches the units with scaleB and the integer conversions.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RDQ_HOST_W-1:0] iss_host_e1;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Register file
+  wire [RDQ_REG_W-1:0] rf_raddr0;
+  wire [RDQ_REG_W-1:0] rf_raddr1;
+  wire [RDQ_REG_W-1:0] rf_raddr2;
+  wire [RDQ_DATA_W-1:0] rf_rdata0;
+  wire [RDQ_DATA_W-1:0] rf_rdata1;
+  wire [RDQ_DATA_W-1:0] rf_rdata2;
+  wire rf_wen0;
+  wire [RDQ_REG_W-1:0] rf_waddr0;
+  wire [RDQ_DATA_W-1:0] rf_wdata0;
+
+  // E8 result
+  wire [RDQ_DATA_W-1:0] pak_data_e8;
+  wire [RDQ_FLAG_W-1:0] pak_flags_e8;
+
+  // Observation nets, read by the testbench only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire obs_is_fire;
+  wire [RDQ_TAG_W-1:0] obs_is_tag;
+  wire obs_wb_fire;
+  wire [RDQ_TAG_W-1:0] obs_wb_tag;
+  wire obs_stall_struct;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // --------------------------------------------------------------------------
+  // Units not in the design yet
+  // --------------------------------------------------------------------------
+  // Multipliers
+  wire mul_valid_e4 = 1'b0;
+  wire [RDQ_WIN_W-1:0] mul_sum_e4 = {RDQ_WIN_W{1'b0}};
+  wire [RDQ_WIN_W-1:0] mul_carry_e4 = {RDQ_WIN_W{1'b0}};
+  wire mul_cin_e4 = 1'b0;
+  wire mul_sticky_e4 = 1'b0;
+  wire mul_sign_e4 = 1'b0;
+  wire [RDQ_EXP_W-1:0] mul_exp_e4 = {RDQ_EXP_W{1'b0}};
+  wire [RDQ_EXP_W-1:0] mul_pref_e4 = {RDQ_EXP_W{1'b0}};
+  wire mul_spec_e4 = 1'b0;
+  wire [2:0] mul_spec_class_e4 = 3'd0;
+  wire mul_spec_sign_e4 = 1'b0;
+  wire [RDQ_COEF_W-1:0] mul_spec_pay_e4 = {RDQ_COEF_W{1'b0}};
+  wire [RDQ_FLAG_W-1:0] mul_spec_flags_e4 = {RDQ_FLAG_W{1'b0}};
+
+  // Divide engine
+  wire div_busy = 1'b0;
+  wire div_early_busy = 1'b0;
+  wire div_wb_valid = 1'b0;
+  wire [RDQ_CB_IDX_W-1:0] div_wb_index = {RDQ_CB_IDX_W{1'b0}};
+  wire [RDQ_DATA_W-1:0] div_wb_data = {RDQ_DATA_W{1'b0}};
+  wire [RDQ_FLAG_W-1:0] div_wb_flags = {RDQ_FLAG_W{1'b0}};
+  wire rf_wen1 = 1'b0;
+  wire [RDQ_REG_W-1:0] rf_waddr1 = {RDQ_REG_W{1'b0}};
+  wire [RDQ_DATA_W-1:0] rf_wdata1 = {RDQ_DATA_W{1'b0}};
+
+  // Load return
+  wire ldq_wb_valid = 1'b0;
+  wire [RDQ_CB_IDX_W-1:0] ldq_wb_index = {RDQ_CB_IDX_W{1'b0}};
+  wire [RDQ_DATA_W-1:0] ldq_wb_data = {RDQ_DATA_W{1'b0}};
+  wire ldq_wb_error = 1'b0;
+
+  // Memory requests
+  assign mreq_valid = 1'b0;
+  assign mreq_write = 1'b0;
+  assign mreq_size  = RDQ_MSIZE_4;
+  assign mreq_addr  = {RDQ_ADDR_W{1'b0}};
+  assign mreq_tag   = {RDQ_MTAG_W{1'b0}};
+  assign mreq_wdata = {RDQ_DATA_W{1'b0}};
+
+  // --------------------------------------------------------------------------
+  // Issue and retirement
+  // --------------------------------------------------------------------------
+  rdq_iss u_iss (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .issue_valid         (issue_valid),
+      .issue_ready         (issue_ready),
+      .issue_opcode        (issue_opcode),
+      .issue_format        (issue_format),
+      .issue_rm            (issue_rm),
+      .issue_src0          (issue_src0),
+      .issue_src1          (issue_src1),
+      .issue_src2          (issue_src2),
+      .issue_dst           (issue_dst),
+      .issue_tag           (issue_tag),
+      .issue_host          (issue_host),
+      .retire_valid        (retire_valid),
+      .retire_ready        (retire_ready),
+      .retire_tag          (retire_tag),
+      .retire_flags        (retire_flags),
+      .retire_trap         (retire_trap),
+      .retire_cause        (retire_cause),
+      .retire_host         (retire_host),
+      .trap_ack            (trap_ack),
+      .rf_raddr0           (rf_raddr0),
+      .rf_raddr1           (rf_raddr1),
+      .rf_raddr2           (rf_raddr2),
+      .rf_rdata0           (rf_rdata0),
+      .rf_rdata1           (rf_rdata1),
+      .rf_rdata2           (rf_rdata2),
+      .rf_wen0             (rf_wen0),
+      .rf_waddr0           (rf_waddr0),
+      .rf_wdata0           (rf_wdata0),
+      .iss_valid_e1        (iss_valid_e1),
+      .iss_valid_e2        (iss_valid_e2),
+      .iss_valid_e3        (iss_valid_e3),
+      .iss_valid_e4        (iss_valid_e4),
+      .iss_valid_e5        (iss_valid_e5),
+      .iss_valid_e6        (iss_valid_e6),
+      .iss_valid_e7        (iss_valid_e7),
+      .iss_valid_e8        (iss_valid_e8),
+      .iss_opcode_e1       (iss_opcode_e1),
+      .iss_opcode_e2       (iss_opcode_e2),
+      .iss_opcode_e3       (iss_opcode_e3),
+      .iss_opcode_e4       (iss_opcode_e4),
+      .iss_opcode_e5       (iss_opcode_e5),
+      .iss_opcode_e6       (iss_opcode_e6),
+      .iss_opcode_e7       (iss_opcode_e7),
+      .iss_opcode_e8       (iss_opcode_e8),
+      .iss_format_e1       (iss_format_e1),
+      .iss_format_e2       (iss_format_e2),
+      .iss_format_e3       (iss_format_e3),
+      .iss_format_e4       (iss_format_e4),
+      .iss_format_e5       (iss_format_e5),
+      .iss_format_e6       (iss_format_e6),
+      .iss_format_e7       (iss_format_e7),
+      .iss_format_e8       (iss_format_e8),
+      .iss_rm_e1           (iss_rm_e1),
+      .iss_rm_e2           (iss_rm_e2),
+      .iss_rm_e3           (iss_rm_e3),
+      .iss_rm_e4           (iss_rm_e4),
+      .iss_rm_e5           (iss_rm_e5),
+      .iss_rm_e6           (iss_rm_e6),
+      .iss_rm_e7           (iss_rm_e7),
+      .iss_rm_e8           (iss_rm_e8),
+      .iss_src0_e1         (iss_src0_e1),
+      .iss_src1_e1         (iss_src1_e1),
+      .iss_src2_e1         (iss_src2_e1),
+      .iss_host_e1         (iss_host_e1),
+      .pak_data_e8         (pak_data_e8),
+      .pak_flags_e8        (pak_flags_e8),
+      .div_busy            (div_busy),
+      .div_early_busy      (div_early_busy),
+      .div_wb_valid        (div_wb_valid),
+      .div_wb_index        (div_wb_index),
+      .div_wb_data         (div_wb_data),
+      .div_wb_flags        (div_wb_flags),
+      .ldq_wb_valid        (ldq_wb_valid),
+      .ldq_wb_index        (ldq_wb_index),
+      .ldq_wb_data         (ldq_wb_data),
+      .ldq_wb_error        (ldq_wb_error),
+      .iss_obs_is_fire     (obs_is_fire),
+      .iss_obs_is_tag      (obs_is_tag),
+      .iss_obs_wb_fire     (obs_wb_fire),
+      .iss_obs_wb_tag      (obs_wb_tag),
+      .iss_obs_stall_struct(obs_stall_struct)
+  );
+
+  // --------------------------------------------------------------------------
+  // Register file
+  // --------------------------------------------------------------------------
+  rdq_rf u_rf (
+      .clk      (clk),
+      .rst_n    (rst_sync_n),
+      .rf_raddr0(rf_raddr0),
+      .rf_raddr1(rf_raddr1),
+      .rf_raddr2(rf_raddr2),
+      .rf_rdata0(rf_rdata0),
+      .rf_rdata1(rf_rdata1),
+      .rf_rdata2(rf_rdata2),
+      .rf_wen0  (rf_wen0),
+      .rf_waddr0(rf_waddr0),
+      .rf_wdata0(rf_wdata0),
+      .rf_wen1  (rf_wen1),
+      .rf_waddr1(rf_waddr1),
+      .rf_wdata1(rf_wdata1)
+  );
+
+  // --------------------------------------------------------------------------
+  // E1 unpack
+  // --------------------------------------------------------------------------
+  wire unp0_sign_e2;
+  wire [2:0] unp0_class_e2;
+  wire [RDQ_COEF_W-1:0] unp0_coef_e2;
+  wire [RDQ_EXP_W-1:0] unp0_exp_e2;
+  wire [RDQ_LZC_W-1:0] unp0_lzc_e2;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RDQ_BSIG_W-1:0] unp0_nsig_e2;
+  wire [RDQ_EXP_W-1:0] unp0_nexp_e2;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  rdq_unp unp0 (
+      .clk      (clk),
+      .rst_n    (rst_sync_n),
+      .format_e1(iss_format_e1),
+      .data_e1  (iss_src0_e1),
+      .sign_e2  (unp0_sign_e2),
+      .class_e2 (unp0_class_e2),
+      .coef_e2  (unp0_coef_e2),
+      .exp_e2   (unp0_exp_e2),
+      .lzc_e2   (unp0_lzc_e2),
+      .nsig_e2  (unp0_nsig_e2),
+      .nexp_e2  (unp0_nexp_e2)
+  );
+
+  wire unp1_sign_e2;
+  wire [2:0] unp1_class_e2;
+  wire [RDQ_COEF_W-1:0] unp1_coef_e2;
+  wire [RDQ_EXP_W-1:0] unp1_exp_e2;
+  wire [RDQ_LZC_W-1:0] unp1_lzc_e2;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RDQ_BSIG_W-1:0] unp1_nsig_e2;
+  wire [RDQ_EXP_W-1:0] unp1_nexp_e2;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  rdq_unp unp1 (
+      .clk      (clk),
+      .rst_n    (rst_sync_n),
+      .format_e1(iss_format_e1),
+      .data_e1  (iss_src1_e1),
+      .sign_e2  (unp1_sign_e2),
+      .class_e2 (unp1_class_e2),
+      .coef_e2  (unp1_coef_e2),
+      .exp_e2   (unp1_exp_e2),
+      .lzc_e2   (unp1_lzc_e2),
+      .nsig_e2  (unp1_nsig_e2),
+      .nexp_e2  (unp1_nexp_e2)
+  );
+
+  // Operand 2 and the normalized binary operands feed the multipliers and
+  // the divide engine, which are not in the design yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unp2_sign_e2;
+  wire [2:0] unp2_class_e2;
+  wire [RDQ_COEF_W-1:0] unp2_coef_e2;
+  wire [RDQ_EXP_W-1:0] unp2_exp_e2;
+  wire [RDQ_LZC_W-1:0] unp2_lzc_e2;
+  wire [RDQ_BSIG_W-1:0] unp2_nsig_e2;
+  wire [RDQ_EXP_W-1:0] unp2_nexp_e2;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  rdq_unp unp2 (
+      .clk      (clk),
+      .rst_n    (rst_sync_n),
+      .format_e1(iss_format_e1),
+      .data_e1  (iss_src2_e1),
+      .sign_e2  (unp2_sign_e2),
+      .class_e2 (unp2_class_e2),
+      .coef_e2  (unp2_coef_e2),
+      .exp_e2   (unp2_exp_e2),
+      .lzc_e2   (unp2_lzc_e2),
+      .nsig_e2  (unp2_nsig_e2),
+      .nexp_e2  (unp2_nexp_e2)
+  );
+
+  // --------------------------------------------------------------------------
+  // E2, E3 swap and align
+  // --------------------------------------------------------------------------
+  wire [RDQ_WIN_W-1:0] aln_x_e4;
+  wire [RDQ_WIN_W-1:0] aln_y_e4;
+  wire aln_sticky_e4;
+  wire aln_sub_e4;
+  wire aln_sign_e4;
+  wire [RDQ_EXP_W-1:0] aln_exp_e4;
+  wire [RDQ_EXP_W-1:0] aln_pref_e4;
+  wire [7:0] aln_rsh_e4;
+  wire aln_spec_e4;
+  wire [2:0] aln_spec_class_e4;
+  wire aln_spec_sign_e4;
+  wire [RDQ_COEF_W-1:0] aln_spec_pay_e4;
+  wire [RDQ_FLAG_W-1:0] aln_spec_flags_e4;
+
+  rdq_aln u_aln (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .iss_valid_e2     (iss_valid_e2),
+      .iss_opcode_e2    (iss_opcode_e2),
+      .iss_format_e2    (iss_format_e2),
+      .iss_valid_e3     (iss_valid_e3),
+      .op0_sign_e2      (unp0_sign_e2),
+      .op0_class_e2     (unp0_class_e2),
+      .op0_coef_e2      (unp0_coef_e2),
+      .op0_exp_e2       (unp0_exp_e2),
+      .op0_lzc_e2       (unp0_lzc_e2),
+      .op1_sign_e2      (unp1_sign_e2),
+      .op1_class_e2     (unp1_class_e2),
+      .op1_coef_e2      (unp1_coef_e2),
+      .op1_exp_e2       (unp1_exp_e2),
+      .op1_lzc_e2       (unp1_lzc_e2),
+      .aln_x_e4         (aln_x_e4),
+      .aln_y_e4         (aln_y_e4),
+      .aln_sticky_e4    (aln_sticky_e4),
+      .aln_sub_e4       (aln_sub_e4),
+      .aln_sign_e4      (aln_sign_e4),
+      .aln_exp_e4       (aln_exp_e4),
+      .aln_pref_e4      (aln_pref_e4),
+      .aln_rsh_e4       (aln_rsh_e4),
+      .aln_spec_e4      (aln_spec_e4),
+      .aln_spec_class_e4(aln_spec_class_e4),
+      .aln_spec_sign_e4 (aln_spec_sign_e4),
+      .aln_spec_pay_e4  (aln_spec_pay_e4),
+      .aln_spec_flags_e4(aln_spec_flags_e4)
+  );
+
+  // --------------------------------------------------------------------------
+  // E4, E5 compound adder
+  // --------------------------------------------------------------------------
+  wire [RDQ_WIN_W-1:0] add_h0_e6;
+  wire [RDQ_WIN_W-1:0] add_h1_e6;
+  wire [RDQ_WIN_W-1:0] add_hc_e6;
+  wire add_cout_e6;
+  wire add_cin_e6;
+  wire [1:0] add_mode_e6;
+  wire add_cextra_e6;
+  wire add_sub_e6;
+  wire add_near_e6;
+  wire [7:0] add_rpos_e6;
+  wire add_lmin_e6;
+  wire [7:0] add_nsh_e6;
+  wire [7:0] add_ncnt_e6;
+  wire add_nlim_e6;
+  wire add_sticky_e6;
+  wire add_sign_e6;
+  wire [RDQ_EXP_W-1:0] add_exp_e6;
+  wire [RDQ_EXP_W-1:0] add_pref_e6;
+  wire add_spec_e6;
+  wire [2:0] add_spec_class_e6;
+  wire add_spec_sign_e6;
+  wire [RDQ_COEF_W-1:0] add_spec_pay_e6;
+  wire [RDQ_FLAG_W-1:0] add_spec_flags_e6;
+
+  rdq_add u_add (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .iss_valid_e4     (iss_valid_e4),
+      .iss_format_e4    (iss_format_e4),
+      .iss_rm_e4        (iss_rm_e4),
+      .aln_x_e4         (aln_x_e4),
+      .aln_y_e4         (aln_y_e4),
+      .aln_sticky_e4    (aln_sticky_e4),
+      .aln_sub_e4       (aln_sub_e4),
+      .aln_sign_e4      (aln_sign_e4),
+      .aln_exp_e4       (aln_exp_e4),
+      .aln_pref_e4      (aln_pref_e4),
+      .aln_rsh_e4       (aln_rsh_e4),
+      .aln_spec_e4      (aln_spec_e4),
+      .aln_spec_class_e4(aln_spec_class_e4),
+      .aln_spec_sign_e4 (aln_spec_sign_e4),
+      .aln_spec_pay_e4  (aln_spec_pay_e4),
+      .aln_spec_flags_e4(aln_spec_flags_e4),
+      .mul_valid_e4     (mul_valid_e4),
+      .mul_sum_e4       (mul_sum_e4),
+      .mul_carry_e4     (mul_carry_e4),
+      .mul_cin_e4       (mul_cin_e4),
+      .mul_sticky_e4    (mul_sticky_e4),
+      .mul_sign_e4      (mul_sign_e4),
+      .mul_exp_e4       (mul_exp_e4),
+      .mul_pref_e4      (mul_pref_e4),
+      .mul_spec_e4      (mul_spec_e4),
+      .mul_spec_class_e4(mul_spec_class_e4),
+      .mul_spec_sign_e4 (mul_spec_sign_e4),
+      .mul_spec_pay_e4  (mul_spec_pay_e4),
+      .mul_spec_flags_e4(mul_spec_flags_e4),
+      .add_h0_e6        (add_h0_e6),
+      .add_h1_e6        (add_h1_e6),
+      .add_hc_e6        (add_hc_e6),
+      .add_cout_e6      (add_cout_e6),
+      .add_cin_e6       (add_cin_e6),
+      .add_mode_e6      (add_mode_e6),
+      .add_cextra_e6    (add_cextra_e6),
+      .add_sub_e6       (add_sub_e6),
+      .add_near_e6      (add_near_e6),
+      .add_rpos_e6      (add_rpos_e6),
+      .add_lmin_e6      (add_lmin_e6),
+      .add_nsh_e6       (add_nsh_e6),
+      .add_ncnt_e6      (add_ncnt_e6),
+      .add_nlim_e6      (add_nlim_e6),
+      .add_sticky_e6    (add_sticky_e6),
+      .add_sign_e6      (add_sign_e6),
+      .add_exp_e6       (add_exp_e6),
+      .add_pref_e6      (add_pref_e6),
+      .add_spec_e6      (add_spec_e6),
+      .add_spec_class_e6(add_spec_class_e6),
+      .add_spec_sign_e6 (add_spec_sign_e6),
+      .add_spec_pay_e6  (add_spec_pay_e6),
+      .add_spec_flags_e6(add_spec_flags_e6)
+  );
+
+  // --------------------------------------------------------------------------
+  // E6, E7 round
+  // --------------------------------------------------------------------------
+  wire rnd_sign_e8;
+  wire [2:0] rnd_class_e8;
+  wire [RDQ_COEF_W-1:0] rnd_coef_e8;
+  wire [RDQ_EXP_W-1:0] rnd_exp_e8;
+  wire [RDQ_FLAG_W-1:0] rnd_flags_e8;
+
+  rdq_rnd u_rnd (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .iss_format_e6    (iss_format_e6),
+      .iss_rm_e6        (iss_rm_e6),
+      .iss_format_e7    (iss_format_e7),
+      .iss_rm_e7        (iss_rm_e7),
+      .add_h0_e6        (add_h0_e6),
+      .add_h1_e6        (add_h1_e6),
+      .add_hc_e6        (add_hc_e6),
+      .add_cout_e6      (add_cout_e6),
+      .add_cin_e6       (add_cin_e6),
+      .add_mode_e6      (add_mode_e6),
+      .add_cextra_e6    (add_cextra_e6),
+      .add_sub_e6       (add_sub_e6),
+      .add_near_e6      (add_near_e6),
+      .add_rpos_e6      (add_rpos_e6),
+      .add_lmin_e6      (add_lmin_e6),
+      .add_nsh_e6       (add_nsh_e6),
+      .add_ncnt_e6      (add_ncnt_e6),
+      .add_nlim_e6      (add_nlim_e6),
+      .add_sticky_e6    (add_sticky_e6),
+      .add_sign_e6      (add_sign_e6),
+      .add_exp_e6       (add_exp_e6),
+      .add_pref_e6      (add_pref_e6),
+      .add_spec_e6      (add_spec_e6),
+      .add_spec_class_e6(add_spec_class_e6),
+      .add_spec_sign_e6 (add_spec_sign_e6),
+      .add_spec_pay_e6  (add_spec_pay_e6),
+      .add_spec_flags_e6(add_spec_flags_e6),
+      .rnd_sign_e8      (rnd_sign_e8),
+      .rnd_class_e8     (rnd_class_e8),
+      .rnd_coef_e8      (rnd_coef_e8),
+      .rnd_exp_e8       (rnd_exp_e8),
+      .rnd_flags_e8     (rnd_flags_e8)
+  );
+
+
+  // --------------------------------------------------------------------------
+  // E8 pack
+  // --------------------------------------------------------------------------
+  rdq_pak u_pak (
+      .rnd_sign_e8  (rnd_sign_e8),
+      .rnd_class_e8 (rnd_class_e8),
+      .rnd_coef_e8  (rnd_coef_e8),
+      .rnd_exp_e8   (rnd_exp_e8),
+      .rnd_flags_e8 (rnd_flags_e8),
+      .iss_format_e8(iss_format_e8),
+      .iss_opcode_e8(iss_opcode_e8),
+      .pak_data_e8  (pak_data_e8),
+      .pak_flags_e8 (pak_flags_e8)
+  );
+
+endmodule
