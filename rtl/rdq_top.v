@@ -452,6 +452,7 @@ module rdq_top (
   wire [RDQ_WIN_W-1:0] add_h1_e6;
   wire [RDQ_WIN_W-1:0] add_hc_e6;
   wire add_cout_e6;
+  wire add_cout1_e6;
   wire add_cin_e6;
   wire [1:0] add_mode_e6;
   wire add_cextra_e6;
@@ -508,6 +509,7 @@ module rdq_top (
       .add_h1_e6        (add_h1_e6),
       .add_hc_e6        (add_hc_e6),
       .add_cout_e6      (add_cout_e6),
+      .add_cout1_e6     (add_cout1_e6),
       .add_cin_e6       (add_cin_e6),
       .add_mode_e6      (add_mode_e6),
       .add_cextra_e6    (add_cextra_e6),
@@ -549,6 +551,7 @@ module rdq_top (
       .add_h1_e6        (add_h1_e6),
       .add_hc_e6        (add_hc_e6),
       .add_cout_e6      (add_cout_e6),
+      .add_cout1_e6     (add_cout1_e6),
       .add_cin_e6       (add_cin_e6),
       .add_mode_e6      (add_mode_e6),
       .add_cextra_e6    (add_cextra_e6),

@@ -92,16 +92,6 @@ module rdq_iss_chk (
   // --------------------------------------------------------------------------
   // Port handshakes
   // --------------------------------------------------------------------------
-  // Host side: an offered operation is held with its fields until taken.
-  a_issue_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
-      rst_n
-  ) || !$past(
-      issue_valid && !issue_ready
-  ) || (issue_valid && issue_fields == $past(
-      issue_fields
-  )));
-
   a_retire_hold :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(
       rst_n

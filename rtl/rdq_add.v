@@ -1,0 +1,547 @@
+// ============================================================================
+// rdq_add.v : compound adder with injection rounding, E4 and E5
+// ============================================================================
+module rdq_add (
+    clk,
+    rst_n,
+    iss_valid_e4,
+    iss_format_e4,
+    iss_rm_e4,
+    aln_x_e4,
+    aln_y_e4,
+    aln_sticky_e4,
+    aln_sub_e4,
+    aln_sign_e4,
+    aln_exp_e4,
+    aln_pref_e4,
+    aln_rsh_e4,
+    aln_spec_e4,
+    aln_spec_class_e4,
+    aln_spec_sign_e4,
+    aln_spec_pay_e4,
+    aln_spec_flags_e4,
+    mul_valid_e4,
+    mul_sum_e4,
+    mul_carry_e4,
+    mul_cin_e4,
+    mul_sticky_e4,
+    mul_sign_e4,
+    mul_exp_e4,
+    mul_pref_e4,
+    mul_spec_e4,
+    mul_spec_class_e4,
+    mul_spec_sign_e4,
+    mul_spec_pay_e4,
+    mul_spec_flags_e4,
+    add_h0_e6,
+    add_h1_e6,
+    add_hc_e6,
+    add_cout_e6,
+    add_cout1_e6,
+    add_cin_e6,
+    add_mode_e6,
+    add_cextra_e6,
+    add_sub_e6,
+    add_near_e6,
+    add_rpos_e6,
+    add_lmin_e6,
+    add_nsh_e6,
+    add_ncnt_e6,
+    add_nlim_e6,
+    add_sticky_e6,
+    add_sign_e6,
+    add_exp_e6,
+    add_pref_e6,
+    add_spec_e6,
+    add_spec_class_e6,
+    add_spec_sign_e6,
+    add_spec_pay_e6,
+    add_spec_flags_e6
+);
+  `include "rdq_defs.vh"
+
+  // ---------------------------------------------------------------------------
+  // Widths and window placement
+  // ---------------------------------------------------------------------------
+  localparam integer ADD_DIG_BITS = 4;
+  localparam integer ADD_POS_W = 8;
+  localparam integer ADD_MODE_W = 2;
+  localparam integer ADD_CLS_W = 3;
+  localparam integer ADD_CNT_W = 8;
+  localparam integer ADD_WIDE_W = RDQ_EXP_W + 2;
+
+  // Injection modes
+  localparam [ADD_MODE_W-1:0] ADD_MODE_NONE = 2'd0;
+  localparam [ADD_MODE_W-1:0] ADD_MODE_NEAR = 2'd1;
+  localparam [ADD_MODE_W-1:0] ADD_MODE_AWAY = 2'd2;
+
+  // Round positions of the predicted (lower) result, in digits or bits
+  localparam signed [ADD_WIDE_W-1:0] ADD_DEC_LADD = 2;
+  localparam signed [ADD_WIDE_W-1:0] ADD_DEC_LSUB = 1;
+  localparam signed [ADD_WIDE_W-1:0] ADD_BIN_LADD = 30;
+  localparam signed [ADD_WIDE_W-1:0] ADD_BIN_LSUB = 29;
+  localparam integer ADD_DEC_LTOP_VALUE = RDQ_WIN_DIG - 1;
+  localparam signed [ADD_WIDE_W-1:0] ADD_DEC_LTOP = ADD_DEC_LTOP_VALUE[ADD_WIDE_W-1:0];
+  localparam integer ADD_BIN_LTOP_VALUE = RDQ_WIN_W - 1;
+  localparam signed [ADD_WIDE_W-1:0] ADD_BIN_LTOP = ADD_BIN_LTOP_VALUE[ADD_WIDE_W-1:0];
+
+  // Lowest coefficient position of a subnormal, as an exponent of its last
+  // digit or bit: qmin for decimal, emin - 112 for binary128
+  localparam integer ADD_D128_QMIN_VALUE = -RDQ_D128_BIAS;
+  localparam signed [ADD_WIDE_W-1:0] ADD_D128_QMIN = ADD_D128_QMIN_VALUE[ADD_WIDE_W-1:0];
+  localparam integer ADD_D64_QMIN_VALUE = -RDQ_D64_BIAS;
+  localparam signed [ADD_WIDE_W-1:0] ADD_D64_QMIN = ADD_D64_QMIN_VALUE[ADD_WIDE_W-1:0];
+  localparam integer ADD_B128_LMIN_VALUE = 1 - RDQ_B128_BIAS - (RDQ_BSIG_W - 1);
+  localparam signed [ADD_WIDE_W-1:0] ADD_B128_LMIN = ADD_B128_LMIN_VALUE[ADD_WIDE_W-1:0];
+
+  localparam integer ADD_FRAME_GAP_VALUE = RDQ_WIN_W - RDQ_BSIG_W;
+  localparam signed [ADD_WIDE_W-1:0] ADD_FRAME_GAP = ADD_FRAME_GAP_VALUE[ADD_WIDE_W-1:0];
+  localparam signed [ADD_WIDE_W-1:0] ADD_CNT_MAX = 255;
+  localparam signed [ADD_WIDE_W-1:0] ADD_ZERO = 0;
+
+  // Biased exponent of a significand whose last bit has exponent zero
+  localparam integer ADD_B128_TOFF_VALUE = RDQ_B128_BIAS + RDQ_BSIG_W - 1;
+  localparam signed [ADD_WIDE_W-1:0] ADD_B128_TOFF = ADD_B128_TOFF_VALUE[ADD_WIDE_W-1:0];
+
+  // ---------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------
+  input wire clk;
+  input wire rst_n;
+
+  input wire iss_valid_e4;
+  input wire [RDQ_FMT_W-1:0] iss_format_e4;
+  input wire [RDQ_RM_W-1:0] iss_rm_e4;
+
+  input wire [RDQ_WIN_W-1:0] aln_x_e4;
+  input wire [RDQ_WIN_W-1:0] aln_y_e4;
+  input wire aln_sticky_e4;
+  input wire aln_sub_e4;
+  input wire aln_sign_e4;
+  input wire [RDQ_EXP_W-1:0] aln_exp_e4;
+  input wire [RDQ_EXP_W-1:0] aln_pref_e4;
+  input wire [ADD_POS_W-1:0] aln_rsh_e4;
+  input wire aln_spec_e4;
+  input wire [ADD_CLS_W-1:0] aln_spec_class_e4;
+  input wire aln_spec_sign_e4;
+  input wire [RDQ_COEF_W-1:0] aln_spec_pay_e4;
+  input wire [RDQ_FLAG_W-1:0] aln_spec_flags_e4;
+
+  input wire mul_valid_e4;
+  input wire [RDQ_WIN_W-1:0] mul_sum_e4;
+  input wire [RDQ_WIN_W-1:0] mul_carry_e4;
+  input wire mul_cin_e4;
+  input wire mul_sticky_e4;
+  input wire mul_sign_e4;
+  input wire [RDQ_EXP_W-1:0] mul_exp_e4;
+  input wire [RDQ_EXP_W-1:0] mul_pref_e4;
+  input wire mul_spec_e4;
+  input wire [ADD_CLS_W-1:0] mul_spec_class_e4;
+  input wire mul_spec_sign_e4;
+  input wire [RDQ_COEF_W-1:0] mul_spec_pay_e4;
+  input wire [RDQ_FLAG_W-1:0] mul_spec_flags_e4;
+
+  output reg [RDQ_WIN_W-1:0] add_h0_e6;
+  output reg [RDQ_WIN_W-1:0] add_h1_e6;
+  output reg [RDQ_WIN_W-1:0] add_hc_e6;
+  output reg add_cout_e6;
+  output reg add_cout1_e6;
+  output reg add_cin_e6;
+  output reg [ADD_MODE_W-1:0] add_mode_e6;
+  output reg add_cextra_e6;
+  output reg add_sub_e6;
+  output reg add_near_e6;
+  output reg [ADD_POS_W-1:0] add_rpos_e6;
+  output reg add_lmin_e6;
+  output reg [ADD_POS_W-1:0] add_nsh_e6;
+  output reg [ADD_CNT_W-1:0] add_ncnt_e6;
+  output reg add_nlim_e6;
+  output reg add_sticky_e6;
+  output reg add_sign_e6;
+  output reg [RDQ_EXP_W-1:0] add_exp_e6;
+  output reg [RDQ_EXP_W-1:0] add_pref_e6;
+  output reg add_spec_e6;
+  output reg [ADD_CLS_W-1:0] add_spec_class_e6;
+  output reg add_spec_sign_e6;
+  output reg [RDQ_COEF_W-1:0] add_spec_pay_e6;
+  output reg [RDQ_FLAG_W-1:0] add_spec_flags_e6;
+
+  genvar bit_index;
+  genvar group;
+
+  // ===========================================================================
+  // E4
+  // ===========================================================================
+
+  // ---------------------------------------------------------------------------
+  // Operand select
+  // ---------------------------------------------------------------------------
+  wire add_dec_e4 = (iss_format_e4 == RDQ_FMT_D64) | (iss_format_e4 == RDQ_FMT_D128);
+  wire add_d128_e4 = iss_format_e4 == RDQ_FMT_D128;
+
+  wire [RDQ_WIN_W-1:0] add_x_e4 = mul_valid_e4 ? mul_carry_e4 : aln_x_e4;
+  wire [RDQ_WIN_W-1:0] add_y_e4 = mul_valid_e4 ? mul_sum_e4 : aln_y_e4;
+  wire add_sub_e4 = ~mul_valid_e4 & aln_sub_e4;
+  wire add_sticky_e4 = mul_valid_e4 ? mul_sticky_e4 : aln_sticky_e4;
+  wire add_sign_e4 = mul_valid_e4 ? mul_sign_e4 : aln_sign_e4;
+  wire [RDQ_EXP_W-1:0] add_exp_e4 = mul_valid_e4 ? mul_exp_e4 : aln_exp_e4;
+  wire [RDQ_EXP_W-1:0] add_pref_e4 = mul_valid_e4 ? mul_pref_e4 : aln_pref_e4;
+  wire add_cin_mul_e4 = mul_valid_e4 & mul_cin_e4;
+
+  // No shift of Y in a subtraction: exact, and Y may be the larger operand
+  wire add_exact_e4 = add_sub_e4 & (aln_rsh_e4 == {ADD_POS_W{1'b0}});
+  wire add_near_e4 = add_sub_e4 & (aln_rsh_e4 <= 8'd1);
+
+  // ---------------------------------------------------------------------------
+  // Round position
+  // ---------------------------------------------------------------------------
+  wire signed [ADD_WIDE_W-1:0] add_exp_wide_e4 = {{2{add_exp_e4[RDQ_EXP_W-1]}}, add_exp_e4};
+  wire signed [ADD_WIDE_W-1:0] add_pref_wide_e4 = {{2{add_pref_e4[RDQ_EXP_W-1]}}, add_pref_e4};
+
+  wire signed [ADD_WIDE_W-1:0] add_lcase_e4 = add_dec_e4 ?
+      ((add_sub_e4 & ~add_exact_e4) ? ADD_DEC_LSUB : ADD_DEC_LADD) :
+      (add_sub_e4 ? ADD_BIN_LSUB : ADD_BIN_LADD);
+  wire signed [ADD_WIDE_W-1:0] add_lowest_e4 = add_dec_e4 ?
+      (add_d128_e4 ? ADD_D128_QMIN : ADD_D64_QMIN) : ADD_B128_LMIN;
+  wire signed [ADD_WIDE_W-1:0] add_lpref_e4 = add_pref_wide_e4 - add_exp_wide_e4;
+  wire signed [ADD_WIDE_W-1:0] add_lsub_e4 = add_lowest_e4 - add_exp_wide_e4;
+
+  wire add_pref_wins_e4 = add_dec_e4 & (add_lpref_e4 > add_lcase_e4);
+  wire signed [ADD_WIDE_W-1:0] add_lnorm_e4 = add_pref_wins_e4 ? add_lpref_e4 : add_lcase_e4;
+  wire add_lmin_e4 = add_lsub_e4 >= add_lnorm_e4;
+  wire signed [ADD_WIDE_W-1:0] add_lraw_e4 = add_lmin_e4 ? add_lsub_e4 : add_lnorm_e4;
+
+  // A position above the window only comes from a multiplier result outside
+  // its contract. It is clamped so the masks stay one-hot.
+  wire signed [ADD_WIDE_W-1:0] add_ltop_e4 = add_dec_e4 ? ADD_DEC_LTOP : ADD_BIN_LTOP;
+  wire [ADD_POS_W-1:0] add_rpos_e4 = (add_lraw_e4 > add_ltop_e4) ? add_ltop_e4[ADD_POS_W-1:0] :
+      add_lraw_e4[ADD_POS_W-1:0];
+
+  // ---------------------------------------------------------------------------
+  // Injection constant
+  // ---------------------------------------------------------------------------
+  wire add_rm_near_e4 = (iss_rm_e4 == RDQ_RM_RNE) | (iss_rm_e4 == RDQ_RM_RNA);
+  wire add_rm_away_e4 = ((iss_rm_e4 == RDQ_RM_RUP) & ~add_sign_e4) |
+      ((iss_rm_e4 == RDQ_RM_RDN) & add_sign_e4);
+  wire add_inj_near_e4 = ~add_exact_e4 & add_rm_near_e4;
+  wire add_inj_away_e4 = ~add_exact_e4 & add_rm_away_e4;
+  wire [ADD_MODE_W-1:0] add_mode_e4 = add_inj_near_e4 ? ADD_MODE_NEAR :
+      add_inj_away_e4 ? ADD_MODE_AWAY : ADD_MODE_NONE;
+
+  // Half a unit at the round position (5 or 1), or a unit less one (nines or
+  // ones) at and below it. X is zero there, so the constant is ORed in.
+  wire [ADD_POS_W-1:0] add_jpos_e4 = add_rpos_e4 - 8'd1;
+  wire [RDQ_WIN_W-1:0] add_inj_e4;
+
+  generate
+    for (bit_index = 0; bit_index < RDQ_WIN_W; bit_index = bit_index + 1) begin : g_inj
+      localparam [ADD_POS_W-1:0] DIGIT_POS = bit_index[ADD_POS_W+1:2];
+      localparam [ADD_POS_W-1:0] BIT_POS = bit_index[ADD_POS_W-1:0];
+      localparam integer IN_DIGIT = bit_index & 3;
+      localparam HALF_BIT = (IN_DIGIT == 0) || (IN_DIGIT == 2);
+      localparam NINE_BIT = (IN_DIGIT == 0) || (IN_DIGIT == 3);
+
+      wire at_round = add_dec_e4 ? (DIGIT_POS == add_jpos_e4) : (BIT_POS == add_jpos_e4);
+      wire below_unit = add_dec_e4 ? (DIGIT_POS < add_rpos_e4) : (BIT_POS < add_rpos_e4);
+
+      assign add_inj_e4[bit_index] =
+          (add_inj_near_e4 & at_round & (~add_dec_e4 | HALF_BIT)) |
+          (add_inj_away_e4 & below_unit & (~add_dec_e4 | NINE_BIT));
+    end
+  endgenerate
+
+  wire [RDQ_WIN_W-1:0] add_xi_e4 = add_x_e4 | add_inj_e4;
+
+  // ---------------------------------------------------------------------------
+  // Carry-in choice
+  // ---------------------------------------------------------------------------
+  // H1 is the candidate when a unit enters at position 0: the two's
+  // complement one of an exact subtraction, the multiplier carry, or the
+  // sticky part of an away-from-zero injection. A multiplier carry together
+  // with that sticky unit would need two. The second is left out and the
+  // rounder adds it back, because it sees no extra unit (add_cextra_e6 low).
+  wire add_away_sticky_e4 = add_inj_away_e4 & add_sticky_e4;
+  wire add_cin_e4 = add_sub_e4 ? (~add_sticky_e4 | add_inj_away_e4) :
+      (add_cin_mul_e4 | add_away_sticky_e4);
+  wire add_cextra_e4 = add_away_sticky_e4 & ~add_cin_mul_e4;
+
+  // ---------------------------------------------------------------------------
+  // Second operand, precorrected
+  // ---------------------------------------------------------------------------
+  // Decimal: +6 per digit for an addition. For a subtraction the inverted
+  // digit 15 - y already equals the nines' complement plus 6.
+  wire [RDQ_WIN_W-1:0] add_ys_e4;
+
+  generate
+    for (group = 0; group < RDQ_WIN_DIG; group = group + 1) begin : g_ypre
+      wire [ADD_DIG_BITS-1:0] digit = add_y_e4[group*ADD_DIG_BITS+:ADD_DIG_BITS];
+      wire [ADD_DIG_BITS-1:0] plus6 = digit + 4'd6;
+
+      assign add_ys_e4[group*ADD_DIG_BITS+:ADD_DIG_BITS] = add_sub_e4 ? ~digit :
+          (add_dec_e4 ? plus6 : digit);
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Generate and propagate
+  // ---------------------------------------------------------------------------
+  wire [RDQ_WIN_W-1:0] add_prop_e4 = add_xi_e4 ^ add_ys_e4;
+  wire [RDQ_WIN_W-1:0] add_gen_e4 = add_xi_e4 & add_ys_e4;
+  wire [RDQ_WIN_DIG-1:0] add_grp_gen_e4;
+  wire [RDQ_WIN_DIG-1:0] add_grp_prop_e4;
+
+  // The top generate bit of a digit only feeds its group generate
+  wire [RDQ_WIN_DIG*(ADD_DIG_BITS-1)-1:0] add_gen_low_e4;
+
+  generate
+    for (group = 0; group < RDQ_WIN_DIG; group = group + 1) begin : g_grp
+      wire [ADD_DIG_BITS-1:0] gen = add_gen_e4[group*ADD_DIG_BITS+:ADD_DIG_BITS];
+      wire [ADD_DIG_BITS-1:0] prop = add_prop_e4[group*ADD_DIG_BITS+:ADD_DIG_BITS];
+
+      assign add_grp_gen_e4[group] = gen[3] | (prop[3] & gen[2]) | (prop[3] & prop[2] & gen[1]) |
+          (prop[3] & prop[2] & prop[1] & gen[0]);
+      assign add_grp_prop_e4[group] = &prop;
+      assign add_gen_low_e4[group*(ADD_DIG_BITS-1)+:ADD_DIG_BITS-1] = gen[ADD_DIG_BITS-2:0];
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Carry tree, levels 1 to 3 here and 4 to 6 in E5
+  // ---------------------------------------------------------------------------
+  wire [RDQ_WIN_DIG-1:0] add_carry0_e5;
+  wire [RDQ_WIN_DIG-1:0] add_carry1_e5;
+  wire add_cout0_e5;
+  wire add_cout1_e5;
+
+  rdq_pfx #(
+      .GROUPS(RDQ_WIN_DIG),
+      .LEVELS(6),
+      .SPLIT (3)
+  ) u_pfx (
+      .clk       (clk),
+      .grp_gen   (add_grp_gen_e4),
+      .grp_prop  (add_grp_prop_e4),
+      .pfx_carry0(add_carry0_e5),
+      .pfx_carry1(add_carry1_e5),
+      .pfx_cout0 (add_cout0_e5),
+      .pfx_cout1 (add_cout1_e5)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Leading-zero anticipation
+  // ---------------------------------------------------------------------------
+  wire [RDQ_WIN_W-1:0] add_lza_e4;
+
+  rdq_add_lza #(
+      .WIDTH(RDQ_WIN_W)
+  ) u_lza (
+      .lza_a  (add_xi_e4),
+      .lza_b  (add_ys_e4),
+      .lza_ind(add_lza_e4)
+  );
+
+  // ---------------------------------------------------------------------------
+  // E4 to E5 register
+  // ---------------------------------------------------------------------------
+  reg [RDQ_WIN_W-1:0] add_prop_e5;
+  reg [RDQ_WIN_DIG*(ADD_DIG_BITS-1)-1:0] add_gen_e5;
+  reg [RDQ_WIN_W-1:0] add_lza_e5;
+  reg add_dec_e5;
+  reg add_cin_e5;
+  reg [ADD_MODE_W-1:0] add_mode_e5;
+  reg add_cextra_e5;
+  reg add_sub_e5;
+  reg add_near_e5;
+  reg [ADD_POS_W-1:0] add_rpos_e5;
+  reg add_lmin_e5;
+  reg add_sticky_e5;
+  reg add_sign_e5;
+  reg [RDQ_EXP_W-1:0] add_exp_e5;
+  reg [RDQ_EXP_W-1:0] add_pref_e5;
+  reg add_spec_e5;
+  reg [ADD_CLS_W-1:0] add_spec_class_e5;
+  reg add_spec_sign_e5;
+  reg [RDQ_COEF_W-1:0] add_spec_pay_e5;
+  reg [RDQ_FLAG_W-1:0] add_spec_flags_e5;
+
+  always @(posedge clk) begin
+    add_prop_e5   <= add_prop_e4;
+    add_gen_e5    <= add_gen_low_e4;
+    add_lza_e5    <= add_lza_e4;
+    add_rpos_e5   <= add_rpos_e4;
+    add_exp_e5    <= add_exp_e4;
+    add_pref_e5   <= add_pref_e4;
+    add_spec_pay_e5 <= mul_valid_e4 ? mul_spec_pay_e4 : aln_spec_pay_e4;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      add_dec_e5        <= 1'b0;
+      add_cin_e5        <= 1'b0;
+      add_mode_e5       <= ADD_MODE_NONE;
+      add_cextra_e5     <= 1'b0;
+      add_sub_e5        <= 1'b0;
+      add_near_e5       <= 1'b0;
+      add_lmin_e5       <= 1'b0;
+      add_sticky_e5     <= 1'b0;
+      add_sign_e5       <= 1'b0;
+      add_spec_e5       <= 1'b0;
+      add_spec_class_e5 <= {ADD_CLS_W{1'b0}};
+      add_spec_sign_e5  <= 1'b0;
+      add_spec_flags_e5 <= {RDQ_FLAG_W{1'b0}};
+    end else if (iss_valid_e4 | mul_valid_e4) begin
+      add_dec_e5        <= add_dec_e4;
+      add_cin_e5        <= add_cin_e4;
+      add_mode_e5       <= add_mode_e4;
+      add_cextra_e5     <= add_cextra_e4;
+      add_sub_e5        <= add_sub_e4;
+      add_near_e5       <= add_near_e4;
+      add_lmin_e5       <= add_lmin_e4;
+      add_sticky_e5     <= add_sticky_e4;
+      add_sign_e5       <= add_sign_e4;
+      add_spec_e5       <= mul_valid_e4 ? mul_spec_e4 : aln_spec_e4;
+      add_spec_class_e5 <= mul_valid_e4 ? mul_spec_class_e4 : aln_spec_class_e4;
+      add_spec_sign_e5  <= mul_valid_e4 ? mul_spec_sign_e4 : aln_spec_sign_e4;
+      add_spec_flags_e5 <= mul_valid_e4 ? mul_spec_flags_e4 : aln_spec_flags_e4;
+    end
+  end
+
+  // ===========================================================================
+  // E5
+  // ===========================================================================
+
+  // ---------------------------------------------------------------------------
+  // Sums and digit correction
+  // ---------------------------------------------------------------------------
+  wire [  RDQ_WIN_W-1:0] add_h0_e5;
+  wire [  RDQ_WIN_W-1:0] add_h1_e5;
+  wire [  RDQ_WIN_W-1:0] add_hc_e5;
+  wire [RDQ_WIN_DIG-1:0] add_dout0_e5 = {add_cout0_e5, add_carry0_e5[RDQ_WIN_DIG-1:1]};
+  wire [RDQ_WIN_DIG-1:0] add_dout1_e5 = {add_cout1_e5, add_carry1_e5[RDQ_WIN_DIG-1:1]};
+
+  generate
+    for (group = 0; group < RDQ_WIN_DIG; group = group + 1) begin : g_sum
+      wire [ADD_DIG_BITS-2:0] gen = add_gen_e5[group*(ADD_DIG_BITS-1)+:ADD_DIG_BITS-1];
+      wire [ADD_DIG_BITS-1:0] prop = add_prop_e5[group*ADD_DIG_BITS+:ADD_DIG_BITS];
+      wire cin0 = add_carry0_e5[group];
+      wire cin1 = add_carry1_e5[group];
+
+      // Carries inside the digit
+      wire [ADD_DIG_BITS-1:0] bits0 = {
+        gen[2] | (prop[2] & gen[1]) | (prop[2] & prop[1] & gen[0]) |
+            (prop[2] & prop[1] & prop[0] & cin0),
+        gen[1] | (prop[1] & gen[0]) | (prop[1] & prop[0] & cin0),
+        gen[0] | (prop[0] & cin0),
+        cin0
+      };
+      wire [ADD_DIG_BITS-1:0] bits1 = {
+        gen[2] | (prop[2] & gen[1]) | (prop[2] & prop[1] & gen[0]) |
+            (prop[2] & prop[1] & prop[0] & cin1),
+        gen[1] | (prop[1] & gen[0]) | (prop[1] & prop[0] & cin1),
+        gen[0] | (prop[0] & cin1),
+        cin1
+      };
+      wire [ADD_DIG_BITS-1:0] sum0 = prop ^ bits0;
+      wire [ADD_DIG_BITS-1:0] sum1 = prop ^ bits1;
+
+      // -6 where the digit did not carry, and the nines' complement of H0
+      wire [ADD_DIG_BITS-1:0] fix0 = sum0 + 4'd10;
+      wire [ADD_DIG_BITS-1:0] fix1 = sum1 + 4'd10;
+      wire [ADD_DIG_BITS-1:0] comp = ~sum0;
+      wire [ADD_DIG_BITS-1:0] comp_fix = comp + 4'd10;
+
+      assign add_h0_e5[group*ADD_DIG_BITS+:ADD_DIG_BITS] =
+          (add_dec_e5 & ~add_dout0_e5[group]) ? fix0 : sum0;
+      assign add_h1_e5[group*ADD_DIG_BITS+:ADD_DIG_BITS] =
+          (add_dec_e5 & ~add_dout1_e5[group]) ? fix1 : sum1;
+      assign add_hc_e5[group*ADD_DIG_BITS+:ADD_DIG_BITS] =
+          (add_dec_e5 & add_dout0_e5[group]) ? comp_fix : comp;
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Normalize shift for the near path
+  // ---------------------------------------------------------------------------
+  // The anticipated count is exact or one short. It is moved into the
+  // 113-bit frame above the round position and limited so the exponent does
+  // not go below the subnormal one.
+  wire [ADD_CNT_W-1:0] add_lzc_e5;
+  wire add_lza_zero_e5;
+
+  rdq_lzc #(
+      .WIDTH  (RDQ_WIN_W),
+      .COUNT_W(ADD_CNT_W)
+  ) u_lzc (
+      .data (add_lza_e5),
+      .count(add_lzc_e5),
+      .zero (add_lza_zero_e5)
+  );
+
+  wire signed [ADD_WIDE_W-1:0] add_exp_wide_e5 = {{2{add_exp_e5[RDQ_EXP_W-1]}}, add_exp_e5};
+  wire signed [ADD_WIDE_W-1:0] add_rpos_wide_e5 = {{(ADD_WIDE_W - ADD_POS_W) {1'b0}}, add_rpos_e5};
+  wire signed [ADD_WIDE_W-1:0] add_lzc_wide_e5 = {{(ADD_WIDE_W - ADD_CNT_W) {1'b0}}, add_lzc_e5};
+
+  wire signed [ADD_WIDE_W-1:0] add_frame_lz_e5 = add_lzc_wide_e5 + add_rpos_wide_e5 - ADD_FRAME_GAP;
+  wire signed [ADD_WIDE_W-1:0] add_limit_e5 = add_exp_wide_e5 + add_rpos_wide_e5 +
+      ADD_B128_TOFF - 18'sd1;
+  wire signed [ADD_WIDE_W-1:0] add_limit_sat_e5 = (add_limit_e5 < ADD_ZERO) ? ADD_ZERO :
+      (add_limit_e5 > ADD_CNT_MAX) ? ADD_CNT_MAX : add_limit_e5;
+  wire signed [ADD_WIDE_W-1:0] add_frame_sat_e5 = (add_frame_lz_e5 < ADD_ZERO) ? ADD_ZERO :
+      add_frame_lz_e5;
+  wire add_nlim_e5 = (add_frame_sat_e5 >= add_limit_sat_e5) | add_lza_zero_e5;
+  wire [ADD_CNT_W-1:0] add_ncnt_e5 = add_nlim_e5 ? add_limit_sat_e5[ADD_CNT_W-1:0] :
+      add_frame_sat_e5[ADD_CNT_W-1:0];
+  wire [ADD_POS_W-1:0] add_nsh_e5 = add_ncnt_e5 + ADD_BIN_LADD[ADD_POS_W-1:0] - add_rpos_e5;
+
+  // ---------------------------------------------------------------------------
+  // E5 to E6 register
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    add_h0_e6       <= add_h0_e5;
+    add_h1_e6       <= add_h1_e5;
+    add_hc_e6       <= add_hc_e5;
+    add_rpos_e6     <= add_rpos_e5;
+    add_nsh_e6      <= add_nsh_e5;
+    add_ncnt_e6     <= add_ncnt_e5;
+    add_exp_e6      <= add_exp_e5;
+    add_pref_e6     <= add_pref_e5;
+    add_spec_pay_e6 <= add_spec_pay_e5;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      add_cout_e6       <= 1'b0;
+      add_cout1_e6      <= 1'b0;
+      add_cin_e6        <= 1'b0;
+      add_mode_e6       <= ADD_MODE_NONE;
+      add_cextra_e6     <= 1'b0;
+      add_sub_e6        <= 1'b0;
+      add_near_e6       <= 1'b0;
+      add_lmin_e6       <= 1'b0;
+      add_nlim_e6       <= 1'b0;
+      add_sticky_e6     <= 1'b0;
+      add_sign_e6       <= 1'b0;
+      add_spec_e6       <= 1'b0;
+      add_spec_class_e6 <= {ADD_CLS_W{1'b0}};
+      add_spec_sign_e6  <= 1'b0;
+      add_spec_flags_e6 <= {RDQ_FLAG_W{1'b0}};
+    end else begin
+      add_cout_e6       <= add_cout0_e5;
+      add_cout1_e6      <= add_cout1_e5;
+      add_cin_e6        <= add_cin_e5;
+      add_mode_e6       <= add_mode_e5;
+      add_cextra_e6     <= add_cextra_e5;
+      add_sub_e6        <= add_sub_e5;
+      add_near_e6       <= add_near_e5 & ~add_dec_e5;
+      add_lmin_e6       <= add_lmin_e5;
+      add_nlim_e6       <= add_nlim_e5;
+      add_sticky_e6     <= add_sticky_e5;
+      add_sign_e6       <= add_sign_e5;
+      add_spec_e6       <= add_spec_e5;
+      add_spec_class_e6 <= add_spec_class_e5;
+      add_spec_sign_e6  <= add_spec_sign_e5;
+      add_spec_flags_e6 <= add_spec_flags_e5;
+    end
+  end
+
+endmodule
