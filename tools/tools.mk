@@ -1,0 +1,23 @@
+# ============================================================================
+# tools.mk : command lines of the simulator and synthesis
+# ============================================================================
+
+# ----------------------------------------------------------------------------
+# Simulation
+# ----------------------------------------------------------------------------
+SIM_TOOL     := poppy
+SIM_SEED     ?= 1
+SIM_TIMEOUT  ?= 900
+SIM_RUN       = SIM_SEED=$(SIM_SEED) SIM_TIMEOUT=$(SIM_TIMEOUT) PYTHON=$(PYTHON) \
+                bash tools/cocotb_poppy.sh
+
+# ----------------------------------------------------------------------------
+# Elaboration check
+# ----------------------------------------------------------------------------
+ELAB_TOOL    := gatesyn
+ELAB_TIMEOUT ?= 900
+ELAB_CMD      = timeout $(ELAB_TIMEOUT) gatesyn lint --top $(TOP) --rules chip \
+                --no-latches -I$(INCLUDE) -f $(TOP_LIST)
+
+# An error line in the log fails the check even if the exit code is 0.
+ELAB_ERROR   := ^ERROR
