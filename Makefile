@@ -1,0 +1,184 @@
+# ============================================================================
+# Makefile : lint, tests and elaboration check
+# ============================================================================
+
+SHELL         := bash
+.SHELLFLAGS   := -eu -o pipefail -c
+.DEFAULT_GOAL := all
+
+# ----------------------------------------------------------------------------
+# Design and settings
+# ----------------------------------------------------------------------------
+TOP           := rdq_top
+TOP_LIST      := rtl/rdq_top.f
+CHK_LIST      := rtl/rdq_chk.f
+INCLUDE       := rtl/include
+LINT_DIR      := rtl/lint
+BUILD         := build
+
+PYTHON        ?= python3
+JOBS          ?= $(shell nproc 2>/dev/null || echo 2)
+PARALLEL      := $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS))
+LINT_TIMEOUT  ?= 600
+TEST_TIMEOUT  ?= 900
+
+CHECK         := $(PYTHON) dv/check_results.py
+
+include tools/tools.mk
+
+# ----------------------------------------------------------------------------
+# Helpers
+# ----------------------------------------------------------------------------
+need_tools = for tool in $(1); do command -v $$tool >/dev/null || \
+             { echo "$$tool is not installed, so this check cannot run"; exit 1; }; done
+need_file  = test -f $(1) || { echo "$(1) is missing, so this check cannot run"; exit 1; }
+
+# Run every results target, then judge them all in one summary. The caller
+# sets status=0 first and exits with it.
+run_and_check = $(MAKE) --no-print-directory -k $(PARALLEL) $(1) || status=1; \
+                $(CHECK) $(1) || status=1
+
+.PHONY: all lint lint-top lint-chk test test-model test-unit test-units \
+        test-top elab format clean FORCE
+
+all: lint test elab
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+VERILATOR_LINT = timeout $(LINT_TIMEOUT) verilator -Wall --lint-only \
+                 +1364-2005ext+v +1800-2017ext+sv -I$(INCLUDE) --top-module $(TOP)
+SLANG_LINT     = timeout $(LINT_TIMEOUT) slang --top $(TOP) -I$(INCLUDE) \
+                 -Wextra -Werror -f $(LINT_DIR)/slang.f \
+                 --map-keyword-version 1364-2005+$(CURDIR)/rtl/*.v,$(CURDIR)/$(INCLUDE)/*.vh
+
+lint: lint-top lint-chk
+
+lint-top:
+	@$(call need_tools,verilator slang)
+	@$(call need_file,$(TOP_LIST))
+	mkdir -p $(BUILD)/lint
+	$(VERILATOR_LINT) $(LINT_DIR)/rdq.vlt -f $(TOP_LIST) 2>&1 | tee $(BUILD)/lint/verilator_top.log
+	$(SLANG_LINT) -f $(TOP_LIST) 2>&1 | tee $(BUILD)/lint/slang_top.log
+
+lint-chk:
+	@$(call need_tools,verilator slang)
+	@$(call need_file,$(TOP_LIST))
+	@$(call need_file,$(CHK_LIST))
+	mkdir -p $(BUILD)/lint
+	$(VERILATOR_LINT) $(LINT_DIR)/rdq.vlt $(LINT_DIR)/rdq_chk.vlt -f $(TOP_LIST) -f $(CHK_LIST) \
+	    2>&1 | tee $(BUILD)/lint/verilator_chk.log
+	$(SLANG_LINT) -f $(TOP_LIST) -f $(CHK_LIST) 2>&1 | tee $(BUILD)/lint/slang_chk.log
+
+# ----------------------------------------------------------------------------
+# Model tests
+# ----------------------------------------------------------------------------
+MODEL_RESULTS := $(BUILD)/model/results.xml
+
+# pytest exits with 1 when tests fail, which the results file already says.
+# Any other non-zero code is an error of the run and is kept for the check.
+$(MODEL_RESULTS): FORCE
+	@rm -f $@ $(@D)/exit_status
+	@test -d dv/model/tests || { echo "dv/model/tests is missing"; exit 1; }
+	mkdir -p $(@D)
+	status=0; \
+	PYTHONPATH=dv/model$${PYTHONPATH:+:$$PYTHONPATH} timeout $(TEST_TIMEOUT) \
+	    $(PYTHON) -m pytest -p no:cacheprovider -q dv/model/tests --junitxml=$@ \
+	    || status=$$?; \
+	if [ $$status -gt 1 ]; then echo $$status > $(@D)/exit_status; fi
+
+test-model:
+	@status=0; $(call run_and_check,$(MODEL_RESULTS)); exit $$status
+
+# ----------------------------------------------------------------------------
+# Unit testbenches
+# ----------------------------------------------------------------------------
+UNITS := $(patsubst dv/units/%/unit.mk,%,$(wildcard dv/units/*/unit.mk))
+
+define unit_rules
+UNIT_TOP   :=
+UNIT_SRCS  :=
+UNIT_TESTS :=
+include dv/units/$(1)/unit.mk
+$(1)_TOP     := $$(UNIT_TOP)
+$(1)_SRCS    := $$(UNIT_SRCS)
+$(1)_RESULTS := $$(foreach test,$$(UNIT_TESTS),$(BUILD)/units/$(1)/$$(test)/results.xml)
+$(1)_ERROR   := $$(if $$(and $$(UNIT_TOP),$$(UNIT_SRCS),$$(UNIT_TESTS)),,\
+                dv/units/$(1)/unit.mk must set UNIT_TOP, UNIT_SRCS and UNIT_TESTS)
+
+$(BUILD)/units/$(1)/%/results.xml: FORCE
+	@rm -f $$@ $$(@D)/exit_status
+	@$$(call need_tools,$$(SIM_TOOL))
+	$$(SIM_RUN) $$(@D) $$($(1)_TOP) $$* dv/units/$(1) -I$(INCLUDE) $$($(1)_SRCS)
+endef
+$(foreach unit,$(UNITS),$(eval $(call unit_rules,$(unit))))
+
+UNIT_RESULTS := $(foreach unit,$(UNITS),$($(unit)_RESULTS))
+UNIT_ERRORS  := $(strip $(foreach unit,$(UNITS),$($(unit)_ERROR)))
+
+test-unit:
+	@$(if $(filter $(UNIT),$(UNITS)),,echo "UNIT=$(UNIT) has no dv/units/<unit>/unit.mk \
+	    (found: $(or $(UNITS),none))"; exit 1)
+	@$(if $($(UNIT)_ERROR),echo "$($(UNIT)_ERROR)"; exit 1)
+	@status=0; $(call run_and_check,$($(UNIT)_RESULTS)); exit $$status
+
+test-units:
+	@$(if $(UNIT_ERRORS),echo "$(UNIT_ERRORS)"; exit 1)
+	@$(if $(UNITS),,echo "no unit testbench found in dv/units"; exit 1)
+	@status=0; $(call run_and_check,$(UNIT_RESULTS)); exit $$status
+
+# ----------------------------------------------------------------------------
+# Top-level tests
+# ----------------------------------------------------------------------------
+TOP_TESTS   := $(patsubst dv/tb/%.py,%,$(wildcard dv/tb/test_*.py))
+TOP_RESULTS := $(foreach test,$(TOP_TESTS),$(BUILD)/top/$(test)/results.xml)
+
+$(BUILD)/top/%/results.xml: FORCE
+	@rm -f $@ $(@D)/exit_status
+	@$(call need_tools,$(SIM_TOOL))
+	@$(call need_file,$(TOP_LIST))
+	@$(call need_file,$(CHK_LIST))
+	$(SIM_RUN) $(@D) $(TOP) $* dv/tb -I$(INCLUDE) -f $(TOP_LIST) -f $(CHK_LIST)
+
+test-top:
+	@$(if $(TOP_TESTS),,echo "no top-level test module (dv/tb/test_*.py) found"; exit 1)
+	@status=0; $(call run_and_check,$(TOP_RESULTS)); exit $$status
+
+# ----------------------------------------------------------------------------
+# All tests
+# ----------------------------------------------------------------------------
+# Missing unit testbenches are only reported, while missing model or
+# top-level tests fail the target.
+test:
+	@status=0; \
+	$(if $(UNITS),,echo "no unit testbench found in dv/units";) \
+	$(if $(UNIT_ERRORS),echo "$(UNIT_ERRORS)"; status=1;) \
+	$(if $(TOP_TESTS),,echo "no top-level test module (dv/tb/test_*.py) found"; status=1;) \
+	$(call run_and_check,$(MODEL_RESULTS) $(UNIT_RESULTS) $(TOP_RESULTS)); \
+	exit $$status
+
+# ----------------------------------------------------------------------------
+# Elaboration check
+# ----------------------------------------------------------------------------
+elab:
+	@$(call need_tools,$(ELAB_TOOL))
+	@$(call need_file,$(TOP_LIST))
+	mkdir -p $(BUILD)/elab
+	$(ELAB_CMD) 2>&1 | tee $(BUILD)/elab/elab.log
+	@! grep -q -E '$(ELAB_ERROR)' $(BUILD)/elab/elab.log
+
+# ----------------------------------------------------------------------------
+# Housekeeping
+# ----------------------------------------------------------------------------
+RTL_FILES := $(wildcard rtl/*.v)
+
+format:
+	@$(call need_tools,verible-verilog-format)
+	@$(if $(RTL_FILES),,echo "no RTL file in rtl/"; exit 1)
+	verible-verilog-format --inplace $(RTL_FILES)
+
+clean:
+	rm -rf $(BUILD)
+	find dv -name __pycache__ -prune -exec rm -rf {} +
+
+FORCE:

@@ -1,0 +1,15 @@
+// ============================================================================
+// rdq.vlt : Verilator waivers for the shipped RTL
+// ============================================================================
+`verilator_config
+
+// Shared localparams
+// Every module includes rdq_defs.vh and uses only some of its names. The
+// waiver matches the RDQ_ prefix, which only that file uses, because a waiver
+// by file name did not take effect on the full design.
+lint_off -rule UNUSEDPARAM -file "*" -match "*'RDQ_*'"
+
+// Biased exponent bit 15 in pack
+// The stage bundles carry 16-bit exponents, and no packed format has more
+// than 15 exponent bits.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdq_pak.v" -match "*rnd_exp_e8*"

@@ -1,0 +1,12 @@
+// ============================================================================
+// rdq_chk.vlt : Verilator waivers for the bound checkers
+// ============================================================================
+`verilator_config
+
+// Reset in disable iff
+// A property clocked on clk with disable iff (!rst_n) counts as a synchronous
+// use of the asynchronous reset. The checkers only observe, and the shipped
+// build is linted without these waivers, so a flop that mixes both is caught.
+// The checkers disable on the synchronized reset, which names rst_sync_q.
+lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_n'*"
+lint_off -rule SYNCASYNCNET -file "*rtl/rdq_rst_sync.v" -match "*rst_sync_q*"
