@@ -492,7 +492,7 @@ module rdq_iss (
       .clk             (clk),
       .rst_n           (rst_n),
       .ctl_flush       (iss_trap_take_cm),
-      .ctl_issue       (iss_fire_is),
+      .ctl_issue       (iss_fire_is && !dec_trap_ill),
       .ctl_opcode      (iq_opcode),
       .ctl_format      (iq_format),
       .ctl_rm          (dec_rm_resolved),
@@ -634,8 +634,12 @@ module rdq_iss (
 
   assign iss_trap_take_cm = iss_commit_cm && iss_trap_cm;
 
+  // An illegal operation never enters the pipeline, so its entry holds no
+  // flags of its own and reports none.
+  wire [RDQ_FLAG_W-1:0] iss_report_flags_cm = cb_head_ill ? {RDQ_FLAG_W{1'b0}} : cb_head_flags;
+
   // Register write
-  assign rf_wen0 = iss_retire_cm && cb_head_write_reg;
+  assign rf_wen0   = iss_retire_cm && cb_head_write_reg;
   assign rf_waddr0 = cb_head_dst;
   assign rf_wdata0 = cb_head_data;
 
@@ -690,7 +694,7 @@ module rdq_iss (
       .rst_n        (rst_n),
       .rq_push      (iss_commit_cm),
       .rq_push_tag  (cb_head_tag),
-      .rq_push_flags(cb_head_flags),
+      .rq_push_flags(iss_report_flags_cm),
       .rq_push_trap (iss_trap_cm),
       .rq_push_cause(iss_cause_cm),
       .rq_push_host (iss_host_cm),

@@ -206,7 +206,7 @@ module rdq_iss_cb (
           done_q  <= 1'b0;
         end else if (alloc_hit) begin
           valid_q <= 1'b1;
-          done_q  <= 1'b0;
+          done_q  <= cb_alloc_ill;
         end else if (commit_hit) begin
           valid_q <= 1'b0;
           done_q  <= 1'b0;

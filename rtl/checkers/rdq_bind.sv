@@ -5,19 +5,7 @@
 bind rdq_iss rdq_iss_chk u_iss_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .issue_valid(issue_valid),
     .issue_ready(issue_ready),
-    .issue_fields({
-      issue_opcode,
-      issue_format,
-      issue_rm,
-      issue_src0,
-      issue_src1,
-      issue_src2,
-      issue_dst,
-      issue_tag,
-      issue_host
-    }),
     .retire_valid(retire_valid),
     .retire_ready(retire_ready),
     .retire_fields({retire_tag, retire_flags, retire_trap, retire_cause, retire_host}),

@@ -5,9 +5,7 @@
 module rdq_iss_chk (
     clk,
     rst_n,
-    issue_valid,
     issue_ready,
-    issue_fields,
     retire_valid,
     retire_ready,
     retire_fields,
@@ -39,8 +37,6 @@ module rdq_iss_chk (
 
   `include "rdq_defs.vh"
 
-  localparam integer CHK_ISSUE_W = RDQ_OPC_W + RDQ_FMT_W + RDQ_RM_W + 4 * RDQ_REG_W +
-      RDQ_TAG_W + RDQ_HOST_W;
   localparam integer CHK_RETIRE_W = RDQ_TAG_W + RDQ_FLAG_W + 1 + RDQ_CAUSE_W + RDQ_HOST_W;
   localparam integer CHK_IQ_CNT_W = 2;
   localparam integer CHK_RQ_CNT_W = RDQ_RQ_IDX_W + 1;
@@ -50,9 +46,7 @@ module rdq_iss_chk (
   input logic rst_n;
 
   // Ports
-  input logic issue_valid;
   input logic issue_ready;
-  input logic [CHK_ISSUE_W-1:0] issue_fields;
   input logic retire_valid;
   input logic retire_ready;
   input logic [CHK_RETIRE_W-1:0] retire_fields;
