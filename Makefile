@@ -25,6 +25,7 @@ TEST_TIMEOUT  ?= 900
 CHECK         := $(PYTHON) dv/check_results.py
 
 include tools/tools.mk
+include tools/synth.mk
 
 # ----------------------------------------------------------------------------
 # Helpers
