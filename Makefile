@@ -141,6 +141,21 @@ $(BUILD)/top/%/results.xml: FORCE
 	@$(call need_file,$(CHK_LIST))
 	$(SIM_RUN) $(@D) $(TOP) $* dv/tb -I$(INCLUDE) -f $(TOP_LIST) -f $(CHK_LIST)
 
+# Random start state
+# These modules run a second time with every flop of rdq_top starting from a
+# random value instead of X, so that nothing relies on an initial value.
+RANDOM_STATE_TESTS   := $(filter test_top_basic test_top_reset,$(TOP_TESTS))
+RANDOM_STATE_RESULTS := $(foreach test,$(RANDOM_STATE_TESTS),\
+                        $(BUILD)/top_random_state/$(test)/results.xml)
+TOP_RESULTS          += $(RANDOM_STATE_RESULTS)
+
+$(BUILD)/top_random_state/%/results.xml: FORCE
+	@rm -f $@ $(@D)/exit_status
+	@$(call need_tools,$(SIM_TOOL))
+	@$(call need_file,$(TOP_LIST))
+	@$(call need_file,$(CHK_LIST))
+	$(SIM_RUN) $(@D) $(TOP) $* dv/tb $(SIM_RANDOM_STATE) -I$(INCLUDE) -f $(TOP_LIST) -f $(CHK_LIST)
+
 test-top:
 	@$(if $(TOP_TESTS),,echo "no top-level test module (dv/tb/test_*.py) found"; exit 1)
 	@status=0; $(call run_and_check,$(TOP_RESULTS)); exit $$status

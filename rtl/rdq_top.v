@@ -165,6 +165,10 @@ module rdq_top (
   wire obs_wb_fire;
   wire [RDQ_TAG_W-1:0] obs_wb_tag;
   wire obs_stall_struct;
+  wire obs_dwb_fire;
+  wire [RDQ_TAG_W-1:0] obs_dwb_tag;
+  wire obs_lwb_fire;
+  wire [RDQ_TAG_W-1:0] obs_lwb_tag;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // --------------------------------------------------------------------------
@@ -202,12 +206,19 @@ module rdq_top (
   wire [RDQ_DATA_W-1:0] ldq_wb_data = {RDQ_DATA_W{1'b0}};
   wire ldq_wb_error = 1'b0;
 
+  // The divide engine and the load return only follow their tie-offs until
+  // they are built, so their observation tags stay 0.
+  assign obs_dwb_fire = div_wb_valid;
+  assign obs_dwb_tag = {RDQ_TAG_W{1'b0}};
+  assign obs_lwb_fire = ldq_wb_valid;
+  assign obs_lwb_tag = {RDQ_TAG_W{1'b0}};
+
   // Memory requests
   assign mreq_valid = 1'b0;
   assign mreq_write = 1'b0;
-  assign mreq_size  = RDQ_MSIZE_4;
-  assign mreq_addr  = {RDQ_ADDR_W{1'b0}};
-  assign mreq_tag   = {RDQ_MTAG_W{1'b0}};
+  assign mreq_size = RDQ_MSIZE_4;
+  assign mreq_addr = {RDQ_ADDR_W{1'b0}};
+  assign mreq_tag = {RDQ_MTAG_W{1'b0}};
   assign mreq_wdata = {RDQ_DATA_W{1'b0}};
 
   // --------------------------------------------------------------------------

@@ -1,0 +1,444 @@
+# ============================================================================
+# bench.py : top-level bench, cycle loop and reset control
+# ============================================================================
+
+import logging
+import os
+import random
+import zlib
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
+
+from rdq_model import Model
+
+from .agents import IssueDriver, L1Model, RetireMonitor, TrapAckDriver, read, read_bytes
+from .checkers import LatencyMonitor, Scoreboard, producer_text
+from .encodings import NREG
+from .program import read_control, read_out
+
+CLOCK_PERIOD_PS = 2352
+
+# The first edge that sees rst_n high moves the first synchronizer flop, the
+# next releases the internal reset, and ready rises one cycle after that.
+RESET_TO_READY = 2
+
+WATCHDOG_CYCLES = 400
+TRACE = os.environ.get("RDQ_TRACE", "0") == "1"
+ERROR_LIMIT = 200
+
+
+def scaled(name, default):
+    return int(os.environ.get(name, default))
+
+
+# Operations shared by the random tests; the suite's run time scales with it.
+RANDOM_OPS = scaled("RDQ_RANDOM_OPS", 20000)
+
+
+async def open_bench(dut, name, gap=0.0, ready=1.0, ack_delay=(0, 6),
+                     random_input_cycles=0):
+    """Bench with a seed fixed by the test name, out of reset and idle."""
+    seed = int(os.environ.get("RDQ_SEED", zlib.crc32(name.encode())))
+    bench = Bench(dut, seed)
+    bench.issue.gap = gap
+    bench.retire.ready_probability = ready
+    bench.trap.delay = ack_delay
+    await bench.start(random_input_cycles=random_input_cycles)
+    bench.log.info(f"SEED test={name} seed={seed}")
+    return bench
+
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.seed = seed
+        self.log = logging.getLogger("rdq_tb")
+        self.log.setLevel(logging.INFO)
+        streams = random.Random(seed)
+        self.rng = random.Random(streams.getrandbits(32))
+        self.model = Model()
+        self.model.reset()
+        self.errors = []
+
+        self.issue = IssueDriver(dut, random.Random(streams.getrandbits(32)))
+        self.retire = RetireMonitor(dut, random.Random(streams.getrandbits(32)))
+        self.trap = TrapAckDriver(dut, random.Random(streams.getrandbits(32)))
+        self.l1 = L1Model(dut, random.Random(streams.getrandbits(32)))
+        self.scoreboard = Scoreboard(self.model, self.error)
+        self.latency = LatencyMonitor(self.model, self.error)
+        self.observe = (dut.obs_is_fire, dut.obs_is_tag, dut.obs_stall_struct)
+
+        # Result writes, one fire and tag pair per source: pipeline E8,
+        # divide engine, load return
+        self.wb_nets = ((dut.obs_wb_fire, dut.obs_wb_tag),
+                        (dut.obs_dwb_fire, dut.obs_dwb_tag),
+                        (dut.obs_lwb_fire, dut.obs_lwb_tag))
+        self.wb_sources = len(self.wb_nets)
+
+        self.cycle = 0
+        self.clock = None
+        self.loop = None
+        self.rst_n = dut.rst_n
+        self.reset_plan = None
+        self.reset_low = True
+        self.checking_outputs = False
+        self.release_edge = None
+        self.release_count = 0
+        self.first_ready = []
+        self.first_accept = []
+        self.accept_cycles = []
+        self.report_cycles = []
+        self.is_cycles = []
+        self.trap_visible = None
+        self.trap_predicted = False
+        self.ready_due = None
+        self.occupancy = 0
+        self.idle_cycles = 0
+        self.hung = False
+        self.random_inputs = False
+        self.reset_ack_pulses = False
+
+    # ------------------------------------------------------------------------
+    # Errors
+    # ------------------------------------------------------------------------
+    def error(self, message):
+        self.errors.append(message)
+        if len(self.errors) <= 40:
+            self.log.error(message)
+        elif len(self.errors) == 41:
+            self.log.error("further errors are counted but not printed")
+
+    def check(self, condition, message):
+        if not condition:
+            self.error(message)
+
+    # ------------------------------------------------------------------------
+    # Start and reset
+    # ------------------------------------------------------------------------
+    async def start(self, random_input_cycles=0, reset_cycles=4):
+        dut = self.dut
+        if random_input_cycles:
+            self.rst_n.value = 1
+            self.reset_low = False
+            self.random_inputs = True
+        else:
+            self.rst_n.value = 0
+            self.reset_low = True
+        self._randomize_inputs()
+        if not random_input_cycles:
+            for handle in (dut.issue_valid, dut.trap_ack, dut.mrsp_valid):
+                handle.value = 0
+        self.clock = Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps")
+        self.clock.start()
+        self.loop = cocotb.start_soon(self._run())
+        if random_input_cycles:
+            await self.wait_cycles(random_input_cycles)
+            self.random_inputs = False
+        await self.reset(reset_cycles)
+
+    async def reset(self, hold_cycles=4, assert_offset_ps=0, release_offset_ps=0):
+        """Assert rst_n inside a cycle, hold it and release it, then wait for
+        issue_ready to rise."""
+        self.reset_plan = {"state": "assert", "hold": hold_cycles,
+                           "assert_offset": assert_offset_ps,
+                           "release_offset": release_offset_ps}
+        while self.reset_plan is not None:
+            await self.wait_cycles(1)
+        await self.wait_cycles(RESET_TO_READY + 1)
+        if len(self.first_ready) < self.release_count:
+            self.error(f"issue_ready did not rise within {RESET_TO_READY + 1} cycles "
+                       f"of the release edge")
+
+    def _enter_reset(self):
+        self.reset_low = True
+        self.checking_outputs = True
+        self.model.reset()
+        self.scoreboard.clear()
+        self.latency.clear()
+        self.l1.reset()
+        self.trap.clear()
+        self.trap.pulse = False
+        self.trap.real = False
+        self.retire.clear()
+        self.trap_visible = None
+        self.trap_predicted = False
+        self.ready_due = None
+        self.occupancy = 0
+        self.idle_cycles = 0
+
+    async def _reset_step(self):
+        plan = self.reset_plan
+        if plan is None:
+            return
+        if plan["state"] == "assert":
+            if plan["assert_offset"]:
+                await Timer(plan["assert_offset"], unit="ps")
+            self.rst_n.value = 0
+            self._enter_reset()
+            plan["state"] = "hold"
+        elif plan["state"] == "hold":
+            plan["hold"] -= 1
+            if plan["hold"] <= 0:
+                if plan["release_offset"]:
+                    await Timer(plan["release_offset"], unit="ps")
+                self.rst_n.value = 1
+                self.reset_low = False
+                self.release_edge = self.cycle + 1
+                self.release_count += 1
+                self.reset_plan = None
+
+    def _randomize_inputs(self):
+        rng = self.rng
+        dut = self.dut
+        for handle, width in ((dut.issue_valid, 1), (dut.issue_opcode, 6),
+                              (dut.issue_format, 3), (dut.issue_rm, 3),
+                              (dut.issue_src0, 5), (dut.issue_src1, 5),
+                              (dut.issue_src2, 5), (dut.issue_dst, 5),
+                              (dut.issue_tag, 8), (dut.issue_host, 64),
+                              (dut.retire_ready, 1), (dut.trap_ack, 1),
+                              (dut.mreq_ready, 1), (dut.mrsp_valid, 1),
+                              (dut.mrsp_tag, 3), (dut.mrsp_data, 128),
+                              (dut.mrsp_error, 1)):
+            handle.value = rng.getrandbits(width)
+
+    # ------------------------------------------------------------------------
+    # Cycle loop
+    # ------------------------------------------------------------------------
+    async def _run(self):
+        clk = self.dut.clk
+        while True:
+            await RisingEdge(clk)
+            self.cycle += 1
+            if self.random_inputs:
+                self._randomize_inputs()
+                continue
+            self._drive()
+            await self._reset_step()
+            await ReadOnly()
+            self._sample()
+
+    def _drive(self):
+        self.issue.drive()
+        self.retire.drive()
+        self.l1.drive(self.cycle)
+        starting = (self.release_edge is not None
+                    and self.cycle < self.release_edge + RESET_TO_READY)
+        if self.reset_low or starting:
+            pulse = bool(self.rng.getrandbits(1)) if self.reset_ack_pulses else False
+            if self.trap.driven is not pulse:
+                self.dut.trap_ack.value = int(pulse)
+                self.trap.driven = pulse
+            self.trap.pulse = False
+            self.trap.real = False
+        else:
+            self.trap.drive(self.cycle, self.trap_predicted)
+
+    def _sample(self):
+        cycle = self.cycle
+        progress = False
+
+        # Issue port
+        ready = read(self.issue.ready)
+        if ready is None:
+            if self.checking_outputs:
+                self.error(f"cycle {cycle}: issue_ready is X")
+            ready = 0
+        if self.reset_low and ready:
+            self.error(f"cycle {cycle}: issue_ready high while rst_n is low")
+        if self.release_edge is not None and cycle >= self.release_edge:
+            if ready and len(self.first_ready) < self.release_count:
+                self.first_ready.append(cycle - self.release_edge)
+                if cycle - self.release_edge != RESET_TO_READY:
+                    self.error(f"cycle {cycle}: issue_ready first high {cycle - self.release_edge} "
+                               f"cycles after the release edge, expected {RESET_TO_READY}")
+        # issue_ready follows the issue queue: high exactly when fewer than
+        # two operations were left in it at the last edge. The queue is not
+        # tracked while a predicted trap may flush it.
+        started = (self.release_edge is not None
+                   and cycle >= self.release_edge + RESET_TO_READY)
+        if started and not self.reset_low and not self.trap_predicted \
+                and ready != (self.occupancy < 2):
+            self.error(f"cycle {cycle}: issue_ready is {ready} with {self.occupancy} "
+                       f"operations in the issue queue")
+        taken = None if self.reset_low else self.issue.accepted(ready)
+        if taken is not None:
+            instr, tag = taken
+            op, report = self.scoreboard.accept(instr, tag, cycle)
+            if TRACE:
+                self.log.info(f"cycle {cycle}: accept tag={tag} {instr.text()} -> {report}")
+            if report is not None and report.trap:
+                self.trap_predicted = True
+            self.latency.accepted(op, instr, report is None)
+            self.accept_cycles.append(cycle)
+            if self.release_edge is not None and len(self.first_accept) < self.release_count:
+                self.first_accept.append(cycle - self.release_edge)
+            progress = True
+
+        # Trap window
+        if self.trap_visible is not None and cycle > self.trap_visible and ready:
+            self.error(f"cycle {cycle}: issue_ready high while a trap report waits for trap_ack")
+        if self.ready_due == cycle and not ready:
+            self.error(f"cycle {cycle}: issue_ready still low in the cycle after trap_ack")
+
+        # A stray pulse goes to the block only, because at the edge that
+        # accepts a trapping operation the model would take it as the
+        # acknowledge of a trap that the block has not taken yet.
+        if self.trap.pulse:
+            if TRACE:
+                self.log.info(f"cycle {cycle}: trap_ack {'after trap' if self.trap.real else 'stray'}")
+            if self.trap.real:
+                self.model.trap_ack()
+                self.trap_visible = None
+                self.trap_predicted = False
+                self.ready_due = cycle + 1
+                self.occupancy = 0
+
+        # Retire port
+        if self.reset_low:
+            valid = read(self.retire.valid)
+            if self.checking_outputs and valid != 0:
+                self.error(f"cycle {cycle}: retire_valid is {valid} while rst_n is low")
+        else:
+            report, transferred = self.retire.sample(
+                lambda message: self.error(f"cycle {cycle}: {message}"))
+            if report is not None and report.trap and self.trap_visible is None \
+                    and not self.trap.outstanding:
+                self.trap_visible = cycle
+            if transferred:
+                if TRACE:
+                    self.log.info(f"cycle {cycle}: report {report}")
+                expected = self.scoreboard.observe(report, cycle)
+                if expected is not None:
+                    self.latency.reported(cycle, expected[0].tag, expected[1])
+                self.report_cycles.append(cycle)
+                if report.trap:
+                    self.trap.arm()
+                progress = True
+
+        # Observation nets
+        is_fire_net, is_tag_net, stall_net = self.observe
+        is_fire = read(is_fire_net)
+        stall = read(stall_net)
+        wb_fire = 0
+        for source, (fire_net, _) in enumerate(self.wb_nets):
+            fire = read(fire_net)
+            if fire is None:
+                wb_fire = None
+                break
+            wb_fire |= fire << source
+        if not self.reset_low:
+            if None in (is_fire, wb_fire, stall):
+                self.error(f"cycle {cycle}: observation net is X "
+                           f"(is_fire={is_fire} wb_fire={wb_fire} stall={stall})")
+            else:
+                is_tag = read(is_tag_net) if is_fire else 0
+                wb_tags = 0
+                for source, (_, tag_net) in enumerate(self.wb_nets):
+                    if wb_fire >> source & 1:
+                        tag = read(tag_net)
+                        if tag is None:
+                            self.error(f"cycle {cycle}: result tag of source {source} is X")
+                            wb_fire &= ~(1 << source)
+                        else:
+                            wb_tags |= tag << (8 * source)
+                if is_fire and is_tag is None:
+                    self.error(f"cycle {cycle}: obs_is_tag is X")
+                    is_fire = 0
+                if is_fire:
+                    self.is_cycles.append(cycle)
+                self.occupancy += (taken is not None) - is_fire
+                if self.occupancy < 0 and not self.trap_predicted:
+                    self.error(f"cycle {cycle}: IS fired with no operation in the issue queue")
+                self.occupancy = max(self.occupancy, 0)
+                self.latency.sample(cycle, is_fire, is_tag, wb_fire, wb_tags, stall)
+
+        # Memory port
+        if self.reset_low:
+            valid = read(self.l1.request_valid)
+            if self.checking_outputs and valid != 0:
+                self.error(f"cycle {cycle}: mreq_valid is {valid} while rst_n is low")
+        elif self.l1.sample(cycle, lambda message: self.error(f"cycle {cycle}: {message}")):
+            progress = True
+
+        # Watchdog
+        waiting = self.issue.busy or bool(self.scoreboard.expected) or self.trap.outstanding
+        if progress or not waiting or self.reset_low:
+            self.idle_cycles = 0
+        else:
+            self.idle_cycles += 1
+            if self.idle_cycles == WATCHDOG_CYCLES and not self.hung:
+                self.hung = True
+                self.error(f"cycle {cycle}: watchdog, no transfer for {WATCHDOG_CYCLES} cycles "
+                           f"with {len(self.scoreboard.expected)} reports outstanding "
+                           f"and issue {'waiting' if self.issue.busy else 'idle'}")
+
+    # ------------------------------------------------------------------------
+    # Test helpers
+    # ------------------------------------------------------------------------
+    async def wait_cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk)
+            if self.hung or len(self.errors) > ERROR_LIMIT:
+                raise AssertionError(self.summary())
+
+    def push(self, program):
+        self.issue.push(program)
+
+    @property
+    def quiet(self):
+        return (not self.issue.busy and not self.scoreboard.expected
+                and not self.trap.outstanding and self.trap_visible is None
+                and self.reset_plan is None)
+
+    async def drain(self, settle=40):
+        while not self.quiet:
+            await self.wait_cycles(1)
+        await self.wait_cycles(settle)
+
+    async def run(self, program, settle=40):
+        self.push(program)
+        await self.drain(settle)
+
+    async def check_registers(self):
+        self.scoreboard.readback.clear()
+        program = []
+        for reg in range(NREG):
+            program += read_out(reg)
+        program.append(read_control(note="final control register"))
+        await self.run(program)
+        for reg in range(NREG):
+            low = self.scoreboard.readback.get((reg, 0))
+            high = self.scoreboard.readback.get((reg, 1))
+            if low is None or high is None:
+                self.error(f"r{reg} was not read back")
+                continue
+            seen = (high << 64) | low
+            wanted = self.model.regs[reg]
+            if seen != wanted:
+                context = self.scoreboard.producer.get(reg)
+                text = producer_text(*context) if context else "no write since reset"
+                self.error(f"r{reg}: model {wanted:#034x}, read {seen:#034x}\n    "
+                           f"last write {text}")
+
+    def summary(self):
+        board = self.scoreboard
+        text = (f"SCOREBOARD seed={self.seed} accepted={board.accepted} reports={board.reports} "
+                f"discarded={board.discarded} traps={board.traps} mismatches={board.mismatches} "
+                f"errors={len(self.errors)} cycles={self.cycle}")
+        if self.errors:
+            text += "\nfirst error: " + self.errors[0]
+        return text
+
+    async def finish(self, registers=True):
+        await self.drain()
+        if registers:
+            await self.check_registers()
+        if self.scoreboard.expected:
+            self.error(f"{len(self.scoreboard.expected)} expected reports never arrived")
+        self.latency.check_spread()
+        for line in self.latency.lines():
+            self.log.info(line)
+        self.log.info(self.summary().splitlines()[0])
+        assert not self.errors, self.summary()

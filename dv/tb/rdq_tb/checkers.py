@@ -1,0 +1,184 @@
+# ============================================================================
+# checkers.py : scoreboard and latency monitor
+# ============================================================================
+
+from collections import deque
+
+from rdq_model import Op
+
+from .encodings import CAUSE_NAMES, WRITES_REGISTER, flag_text, latency_class
+
+
+def report_text(tag, flags, trap, cause, host):
+    return (f"tag={tag} flags={flag_text(flags)} trap={int(trap)} "
+            f"cause={CAUSE_NAMES.get(cause, cause)} host={host:#x}")
+
+
+def producer_text(instr, sources, written):
+    return (f"operation {instr.text()}\n    a={sources[0]:#034x} b={sources[1]:#034x} "
+            f"model r{instr.dst}={written:#034x}")
+
+
+# ----------------------------------------------------------------------------
+# Scoreboard
+# ----------------------------------------------------------------------------
+class Scoreboard:
+    """Runs every accepted operation through the model in acceptance order
+    and compares the retire reports with its predictions."""
+
+    def __init__(self, model, error):
+        self.model = model
+        self.error = error
+        self.expected = deque()
+        self.producer = {}
+        self.readback = {}
+        self.accepted = 0
+        self.discarded = 0
+        self.reports = 0
+        self.traps = 0
+        self.mismatches = 0
+        self.last_cause = None
+
+    def clear(self):
+        self.expected.clear()
+        self.producer.clear()
+
+    def accept(self, instr, tag, cycle):
+        model = self.model
+        op = Op(opcode=instr.opcode, fmt=instr.fmt, rm=instr.rm, src0=instr.src0,
+                src1=instr.src1, src2=instr.src2, dst=instr.dst, tag=tag,
+                host=instr.host)
+        sources = (model.regs[instr.src0], model.regs[instr.src1])
+        report = model.issue(op)
+        self.accepted += 1
+        if report is None:
+            self.discarded += 1
+            return op, None
+        written = model.regs[instr.dst]
+        if instr.opcode in WRITES_REGISTER and not report.trap:
+            self.producer[instr.dst] = (instr, sources, written)
+        if instr.readback is not None:
+            context = self.producer.get(instr.readback[0])
+        else:
+            context = (instr, sources, written)
+        self.expected.append((report, instr, cycle, context))
+        return op, report
+
+    def observe(self, seen, cycle):
+        self.reports += 1
+        if not self.expected:
+            self.error(f"cycle {cycle}: extra report {report_text(seen.tag, seen.flags, seen.trap, seen.cause, seen.host)}")
+            return None
+        report, instr, issued, context = self.expected.popleft()
+        wanted = (report.tag, report.flags, int(report.trap), report.cause, report.host)
+        got = (seen.tag, seen.flags, seen.trap, seen.cause, seen.host)
+        if report.trap:
+            self.traps += 1
+            self.last_cause = report.cause
+        if instr.readback is not None:
+            self.readback[instr.readback] = seen.host
+        if wanted != got:
+            self.mismatches += 1
+            message = (f"cycle {cycle}: report mismatch for {instr.text()} (accepted cycle {issued})\n"
+                       f"    expected {report_text(*wanted)}\n"
+                       f"    seen     {report_text(*got)}")
+            if context:
+                message += "\n    " + producer_text(*context)
+            self.error(message)
+        return report, instr
+
+
+# ----------------------------------------------------------------------------
+# Latency
+# ----------------------------------------------------------------------------
+class LatencyMonitor:
+    """Counts IS to result-write cycles for every operation at the
+    observation nets and checks them against the model's class latency."""
+
+    def __init__(self, model, error):
+        self.model = model
+        self.error = error
+        self.waiting = {}
+        self.started = {}
+        self.written = {}
+        self.figures = {}
+        self.stall_cycles = 0
+        self.issued = 0
+        self.writes = 0
+        self.illegal_writes = []
+
+    def clear(self):
+        self.waiting.clear()
+        self.started.clear()
+        self.written.clear()
+
+    def accepted(self, op, instr, discarded):
+        legal = self.model.is_legal(op)
+        if not legal:
+            label, expected = "illegal", None
+        elif discarded:
+            label, expected = "discarded", None
+        else:
+            label = latency_class(instr.opcode, instr.fmt)
+            expected = self.model.latency(op)
+        self.waiting[op.tag] = (instr, expected, label)
+
+    def sample(self, cycle, is_fire, is_tag, wb_fire, wb_tags, stall):
+        if stall:
+            self.stall_cycles += 1
+        for source in range(wb_fire.bit_length()):
+            if wb_fire >> source & 1:
+                self._write(cycle, source, (wb_tags >> (8 * source)) & 0xFF)
+        if is_fire:
+            if is_tag not in self.waiting:
+                self.error(f"cycle {cycle}: IS fired tag {is_tag} that was not accepted")
+            else:
+                instr, expected, label = self.waiting.pop(is_tag)
+                self.started[is_tag] = (cycle, instr, expected, label)
+                self.issued += 1
+
+    def _write(self, cycle, source, tag):
+        if tag not in self.started:
+            self.error(f"cycle {cycle}: result source {source} wrote tag {tag} "
+                       f"that is not in flight after IS")
+            return
+        start, instr, expected, label = self.started.pop(tag)
+        latency = cycle - start
+        self.writes += 1
+        self.written[tag] = label
+        if label == "illegal":
+            self.illegal_writes.append(f"cycle {cycle}: {instr.text()}")
+            return
+        low, high, count = self.figures.get(label, (latency, latency, 0))
+        self.figures[label] = (min(low, latency), max(high, latency), count + 1)
+        if expected is not None and latency != expected:
+            self.error(f"cycle {cycle}: latency {latency} for {instr.text()}, "
+                       f"class {label} expects {expected}")
+
+    def reported(self, cycle, tag, instr):
+        """A report left the block: its operation must have been through IS,
+        and through its result write unless it is illegal."""
+        if tag in self.written:
+            del self.written[tag]
+            return
+        if tag in self.started:
+            label = self.started[tag][3]
+            if label == "illegal":
+                del self.started[tag]
+                return
+            self.error(f"cycle {cycle}: {instr.text()} reported before its result write")
+            return
+        self.error(f"cycle {cycle}: {instr.text()} reported but never left IS")
+
+    def lines(self):
+        lines = [f"LATENCY class={label} min={low} max={high} n={count}"
+                 for label, (low, high, count) in sorted(self.figures.items())
+                 if label != "discarded"]
+        lines.append(f"STALL struct cycles={self.stall_cycles}")
+        lines.append(f"ILLEGAL result_writes={len(self.illegal_writes)}")
+        return lines
+
+    def check_spread(self):
+        for label, (low, high, _) in self.figures.items():
+            if label != "discarded" and low != high:
+                self.error(f"latency spread in class {label}: min {low} max {high}")

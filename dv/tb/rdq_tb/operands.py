@@ -1,0 +1,326 @@
+# ============================================================================
+# operands.py : operand encodings of chosen classes
+# ============================================================================
+
+from dataclasses import dataclass
+
+from .encodings import FMT
+
+
+# ----------------------------------------------------------------------------
+# Densely packed decimal
+# ----------------------------------------------------------------------------
+def dpd_encode(number):
+    """Canonical declet of a three-digit number."""
+    a, b, c, d = ((number // 100) >> 3 & 1, (number // 100) >> 2 & 1,
+                  (number // 100) >> 1 & 1, (number // 100) & 1)
+    e, f, g, h = ((number // 10 % 10) >> 3 & 1, (number // 10 % 10) >> 2 & 1,
+                  (number // 10 % 10) >> 1 & 1, (number // 10 % 10) & 1)
+    i, j, k, m = ((number % 10) >> 3 & 1, (number % 10) >> 2 & 1,
+                  (number % 10) >> 1 & 1, (number % 10) & 1)
+    rows = {
+        (0, 0, 0): (b, c, d, f, g, h, 0, j, k, m),
+        (0, 0, 1): (b, c, d, f, g, h, 1, 0, 0, m),
+        (0, 1, 0): (b, c, d, j, k, h, 1, 0, 1, m),
+        (0, 1, 1): (b, c, d, 1, 0, h, 1, 1, 1, m),
+        (1, 0, 0): (j, k, d, f, g, h, 1, 1, 0, m),
+        (1, 0, 1): (f, g, d, 0, 1, h, 1, 1, 1, m),
+        (1, 1, 0): (j, k, d, 0, 0, h, 1, 1, 1, m),
+        (1, 1, 1): (0, 0, d, 1, 1, h, 1, 1, 1, m),
+    }
+    word = 0
+    for bit in rows[(a, e, i)]:
+        word = word << 1 | bit
+    return word
+
+
+def dpd_decode(declet):
+    p, q, r, s, t, u, v, w, x, y = ((declet >> (9 - n)) & 1 for n in range(10))
+    if not v:
+        digits = (4 * p + 2 * q + r, 4 * s + 2 * t + u, 4 * w + 2 * x + y)
+    elif (w, x) == (0, 0):
+        digits = (4 * p + 2 * q + r, 4 * s + 2 * t + u, 8 + y)
+    elif (w, x) == (0, 1):
+        digits = (4 * p + 2 * q + r, 8 + u, 4 * s + 2 * t + y)
+    elif (w, x) == (1, 0):
+        digits = (8 + r, 4 * s + 2 * t + u, 4 * p + 2 * q + y)
+    elif (s, t) == (0, 0):
+        digits = (8 + r, 8 + u, 4 * p + 2 * q + y)
+    elif (s, t) == (0, 1):
+        digits = (8 + r, 4 * p + 2 * q + u, 8 + y)
+    elif (s, t) == (1, 0):
+        digits = (4 * p + 2 * q + r, 8 + u, 8 + y)
+    else:
+        digits = (8 + r, 8 + u, 8 + y)
+    return 100 * digits[0] + 10 * digits[1] + digits[2]
+
+
+NONCANONICAL_DECLETS = tuple(
+    (top << 8) | (r << 7) | (0b11 << 5) | (u << 4) | (0b111 << 1) | y
+    for top in (1, 2, 3) for r in (0, 1) for u in (0, 1) for y in (0, 1))
+
+
+# ----------------------------------------------------------------------------
+# Decimal formats
+# ----------------------------------------------------------------------------
+@dataclass(frozen=True)
+class DecimalFormat:
+    code:         int
+    bits:         int
+    digits:       int
+    continuation: int
+    declets:      int
+    bias:         int
+
+    @property
+    def qmin(self):
+        return -self.bias
+
+    @property
+    def qmax(self):
+        return 3 * (1 << self.continuation) - 1 - self.bias
+
+    @property
+    def trailing_bits(self):
+        return 10 * self.declets
+
+    @property
+    def max_coefficient(self):
+        return 10 ** self.digits - 1
+
+
+D32 = DecimalFormat(FMT.D32, 32, 7, 6, 2, 101)
+D64 = DecimalFormat(FMT.D64, 64, 16, 8, 5, 398)
+D128 = DecimalFormat(FMT.D128, 128, 34, 12, 11, 6176)
+DECIMAL = {D32.code: D32, D64.code: D64, D128.code: D128}
+
+
+def declets(number, count):
+    word = 0
+    for position in range(count):
+        word |= dpd_encode(number % 1000) << (10 * position)
+        number //= 1000
+    return word
+
+
+def decimal_finite(form, sign, coefficient, exponent):
+    assert 0 <= coefficient <= form.max_coefficient
+    assert form.qmin <= exponent <= form.qmax
+    biased = exponent + form.bias
+    high = biased >> form.continuation
+    leading, trailing = divmod(coefficient, 10 ** (3 * form.declets))
+    if leading < 8:
+        combination = (high << 3) | leading
+    else:
+        combination = 0b11000 | (high << 1) | (leading & 1)
+    return ((sign << (form.bits - 1)) | (combination << (form.bits - 6))
+            | ((biased & ((1 << form.continuation) - 1)) << form.trailing_bits)
+            | declets(trailing, form.declets))
+
+
+def decimal_infinity(form, sign, trailing_junk=0, continuation_junk=0):
+    return ((sign << (form.bits - 1)) | (0b11110 << (form.bits - 6))
+            | (continuation_junk << form.trailing_bits) | trailing_junk)
+
+
+def decimal_nan(form, sign, payload=0, signaling=False, continuation_junk=0,
+                raw_trailing=None):
+    trailing = declets(payload, form.declets) if raw_trailing is None else raw_trailing
+    continuation = continuation_junk | ((1 if signaling else 0) << (form.continuation - 1))
+    return ((sign << (form.bits - 1)) | (0b11111 << (form.bits - 6))
+            | (continuation << form.trailing_bits) | trailing)
+
+
+def decimal_with_declet(form, word, position, declet):
+    """Replace one declet of the trailing field."""
+    shift = 10 * position
+    return (word & ~(0x3FF << shift)) | (declet << shift)
+
+
+def decimal_value(form, word):
+    """Sign, coefficient and exponent of a finite encoding, non-canonical
+    declets read by the decode table."""
+    combination = (word >> (form.bits - 6)) & 0x1F
+    if combination >> 3 == 0b11:
+        high, leading = (combination >> 1) & 3, 8 + (combination & 1)
+    else:
+        high, leading = combination >> 3, combination & 7
+    continuation = (word >> form.trailing_bits) & ((1 << form.continuation) - 1)
+    coefficient = leading
+    for position in reversed(range(form.declets)):
+        coefficient = coefficient * 1000 + dpd_decode((word >> (10 * position)) & 0x3FF)
+    exponent = ((high << form.continuation) | continuation) - form.bias
+    return word >> (form.bits - 1), coefficient, exponent
+
+
+# ----------------------------------------------------------------------------
+# Binary formats
+# ----------------------------------------------------------------------------
+@dataclass(frozen=True)
+class BinaryFormat:
+    code:     int
+    bits:     int
+    exponent: int
+    fraction: int
+
+    @property
+    def max_biased(self):
+        return (1 << self.exponent) - 1
+
+
+B64 = BinaryFormat(FMT.B64, 64, 11, 52)
+B128 = BinaryFormat(FMT.B128, 128, 15, 112)
+BINARY = {B64.code: B64, B128.code: B128}
+
+
+def binary_word(form, sign, biased, fraction):
+    return (sign << (form.bits - 1)) | (biased << form.fraction) | fraction
+
+
+def binary_one(form, sign=0, unbiased=0):
+    return binary_word(form, sign, unbiased + (1 << (form.exponent - 1)) - 1, 0)
+
+
+# ----------------------------------------------------------------------------
+# Directed operand sets
+# ----------------------------------------------------------------------------
+def decimal_operands(form):
+    """Named operands covering every class of a decimal format."""
+    digits = form.digits
+    top = form.max_coefficient
+    full = int("1234567890" * 4) % (10 ** digits)
+    return [
+        ("+0", decimal_finite(form, 0, 0, 0)),
+        ("-0", decimal_finite(form, 1, 0, 0)),
+        ("+0Eqmin", decimal_finite(form, 0, 0, form.qmin)),
+        ("-0Eqmax", decimal_finite(form, 1, 0, form.qmax)),
+        ("+1", decimal_finite(form, 0, 1, 0)),
+        ("-1", decimal_finite(form, 1, 1, 0)),
+        ("+full", decimal_finite(form, 0, full, -digits // 2)),
+        ("-full", decimal_finite(form, 1, top - 7, -digits // 2 - 1)),
+        ("+min_sub", decimal_finite(form, 0, 1, form.qmin)),
+        ("-max_sub", decimal_finite(form, 1, 10 ** (digits - 1) - 1, form.qmin)),
+        ("+min_norm", decimal_finite(form, 0, 10 ** (digits - 1), form.qmin)),
+        ("+max", decimal_finite(form, 0, top, form.qmax)),
+        ("-max", decimal_finite(form, 1, top, form.qmax)),
+        ("+1Eqmax", decimal_finite(form, 0, 1, form.qmax)),
+        ("+inf", decimal_infinity(form, 0)),
+        ("-inf", decimal_infinity(form, 1)),
+        ("+inf_junk", decimal_infinity(form, 0, trailing_junk=0x2A5,
+                                       continuation_junk=0x15)),
+        ("+qnan_p", decimal_nan(form, 0, payload=123)),
+        ("-qnan_p", decimal_nan(form, 1, payload=10 ** (digits - 1) - 1)),
+        ("+snan_p", decimal_nan(form, 0, payload=456, signaling=True)),
+        ("-snan_p", decimal_nan(form, 1, payload=7, signaling=True)),
+        ("+qnan_junk", decimal_nan(form, 0, payload=9, continuation_junk=0x3)),
+        ("+noncanon", decimal_with_declet(form, decimal_finite(form, 0, 5, -3),
+                                          1, NONCANONICAL_DECLETS[5])),
+        ("-snan_noncanon", decimal_nan(form, 1, signaling=True,
+                                       raw_trailing=NONCANONICAL_DECLETS[17])),
+    ]
+
+
+def binary_operands(form):
+    bias = (1 << (form.exponent - 1)) - 1
+    top_fraction = (1 << form.fraction) - 1
+    quiet = 1 << (form.fraction - 1)
+    return [
+        ("+0", binary_word(form, 0, 0, 0)),
+        ("-0", binary_word(form, 1, 0, 0)),
+        ("+1", binary_one(form)),
+        ("-1", binary_one(form, 1)),
+        ("+1.5", binary_word(form, 0, bias, quiet)),
+        ("+full", binary_word(form, 0, bias + 3, 0x123456789ABCDEF0123456789ABC & top_fraction)),
+        ("-full", binary_word(form, 1, bias + 2, top_fraction ^ 0x5A5A)),
+        ("+tiny_ulp", binary_word(form, 0, bias - form.fraction - 1, 1)),
+        ("+min_sub", binary_word(form, 0, 0, 1)),
+        ("-max_sub", binary_word(form, 1, 0, top_fraction)),
+        ("+min_norm", binary_word(form, 0, 1, 0)),
+        ("-min_norm", binary_word(form, 1, 1, 0)),
+        ("+max", binary_word(form, 0, form.max_biased - 1, top_fraction)),
+        ("-max", binary_word(form, 1, form.max_biased - 1, top_fraction)),
+        ("+inf", binary_word(form, 0, form.max_biased, 0)),
+        ("-inf", binary_word(form, 1, form.max_biased, 0)),
+        ("+qnan_p", binary_word(form, 0, form.max_biased, quiet | 0x1234)),
+        ("-qnan", binary_word(form, 1, form.max_biased, quiet)),
+        ("+snan_p", binary_word(form, 0, form.max_biased, 0x4321)),
+        ("-snan_p", binary_word(form, 1, form.max_biased, quiet - 1)),
+    ]
+
+
+def operands(fmt):
+    if fmt in DECIMAL:
+        return decimal_operands(DECIMAL[fmt])
+    return binary_operands(BINARY[fmt])
+
+
+# ----------------------------------------------------------------------------
+# Weighted random operands
+# ----------------------------------------------------------------------------
+def random_decimal(rng, form):
+    digits = form.digits
+    kind = rng.choices(
+        ("zero", "sub", "normal", "wide", "top", "bottom", "inf", "qnan",
+         "snan", "noncanon"),
+        weights=(10, 10, 25, 10, 8, 8, 6, 4, 4, 6))[0]
+    sign = rng.getrandbits(1)
+    if kind == "zero":
+        return decimal_finite(form, sign, 0, rng.randint(form.qmin, form.qmax))
+    if kind == "sub":
+        return decimal_finite(form, sign, rng.randint(1, 10 ** (digits - 1) - 1), form.qmin)
+    if kind == "normal":
+        return decimal_finite(form, sign, rng.randint(0, form.max_coefficient),
+                              rng.randint(-2 * digits, 2 * digits))
+    if kind == "wide":
+        return decimal_finite(form, sign, rng.randint(0, form.max_coefficient),
+                              rng.randint(form.qmin, form.qmax))
+    if kind == "top":
+        coefficient = rng.choice((form.max_coefficient, 1, 10 ** (digits - 1),
+                                  rng.randint(0, form.max_coefficient)))
+        return decimal_finite(form, sign, coefficient, form.qmax - rng.randint(0, 2))
+    if kind == "bottom":
+        return decimal_finite(form, sign, rng.randint(0, form.max_coefficient),
+                              form.qmin + rng.randint(0, digits + 1))
+    if kind == "inf":
+        junk = rng.getrandbits(form.trailing_bits) if rng.random() < 0.3 else 0
+        return decimal_infinity(form, sign, trailing_junk=junk)
+    if kind in ("qnan", "snan"):
+        payload = rng.choice((0, 1, rng.randint(0, 10 ** (digits - 1) - 1)))
+        return decimal_nan(form, sign, payload=payload, signaling=kind == "snan")
+    word = decimal_finite(form, sign, rng.randint(0, form.max_coefficient),
+                          rng.randint(-digits, digits))
+    return decimal_with_declet(form, word, rng.randrange(form.declets),
+                               rng.choice(NONCANONICAL_DECLETS))
+
+
+def random_binary(rng, form):
+    kind = rng.choices(
+        ("zero", "sub", "normal", "wide", "top", "bottom", "inf", "qnan", "snan"),
+        weights=(10, 10, 30, 10, 8, 8, 6, 4, 4))[0]
+    sign = rng.getrandbits(1)
+    bias = (1 << (form.exponent - 1)) - 1
+    fraction = rng.getrandbits(form.fraction)
+    quiet = 1 << (form.fraction - 1)
+    if kind == "zero":
+        return binary_word(form, sign, 0, 0)
+    if kind == "sub":
+        return binary_word(form, sign, 0, fraction or 1)
+    if kind == "normal":
+        return binary_word(form, sign, bias + rng.randint(-130, 130), fraction)
+    if kind == "wide":
+        return binary_word(form, sign, rng.randint(1, form.max_biased - 1), fraction)
+    if kind == "top":
+        return binary_word(form, sign, form.max_biased - 1 - rng.randint(0, 2), fraction)
+    if kind == "bottom":
+        return binary_word(form, sign, 1 + rng.randint(0, 3), fraction)
+    if kind == "inf":
+        return binary_word(form, sign, form.max_biased, 0)
+    if kind == "qnan":
+        return binary_word(form, sign, form.max_biased, quiet | (fraction & (quiet - 1)))
+    return binary_word(form, sign, form.max_biased, (fraction & (quiet - 1)) or 1)
+
+
+def random_operand(rng, fmt):
+    if fmt in DECIMAL:
+        return random_decimal(rng, DECIMAL[fmt])
+    return random_binary(rng, BINARY[fmt])

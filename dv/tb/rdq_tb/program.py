@@ -1,0 +1,264 @@
+# ============================================================================
+# program.py : operation builders and random streams
+# ============================================================================
+
+from dataclasses import dataclass
+
+from .encodings import (ARITH_FORMATS, LEGAL_FORMATS, NREG, OP, OPCODE_NAMES,
+                        FORMAT_NAMES, ROUNDING_NAMES, RM, control_value)
+from .operands import random_operand
+
+MASK64 = (1 << 64) - 1
+
+
+@dataclass
+class Instr:
+    opcode: int
+    fmt:    int = 0
+    rm:     int = 0
+    src0:   int = 0
+    src1:   int = 0
+    src2:   int = 0
+    dst:    int = 0
+    host:   int = 0
+    note:   str = ""
+    readback: tuple = None
+
+    def text(self):
+        name = OPCODE_NAMES.get(self.opcode, f"op{self.opcode:#04x}")
+        fmt = FORMAT_NAMES.get(self.fmt, str(self.fmt))
+        rm = ROUNDING_NAMES.get(self.rm, str(self.rm))
+        body = (f"{name} fmt={fmt} rm={rm} src={self.src0},{self.src1},{self.src2} "
+                f"dst={self.dst} host={self.host:#x}")
+        return f"{body} [{self.note}]" if self.note else body
+
+
+# ----------------------------------------------------------------------------
+# Builders
+# ----------------------------------------------------------------------------
+def arith(opcode, fmt, rm, src0, src1, dst, note=""):
+    return Instr(opcode, fmt, rm, src0, src1, 0, dst, 0, note)
+
+
+def move_in(reg, value, high_first=False):
+    low = Instr(OP.MVHL, src0=reg, dst=reg, host=value & MASK64, note=f"load r{reg}")
+    high = Instr(OP.MVHH, src0=reg, dst=reg, host=(value >> 64) & MASK64,
+                 note=f"load r{reg}")
+    return [high, low] if high_first else [low, high]
+
+
+def read_out(reg):
+    return [Instr(OP.MVRL, src0=reg, readback=(reg, 0), note=f"read r{reg}"),
+            Instr(OP.MVRH, src0=reg, readback=(reg, 1), note=f"read r{reg}")]
+
+
+def write_control(value, note=""):
+    return Instr(OP.WRCR, host=value & MASK64, note=note)
+
+
+def read_control(note=""):
+    return Instr(OP.RDCR, note=note)
+
+
+# ----------------------------------------------------------------------------
+# Rounding attributes
+# ----------------------------------------------------------------------------
+# DYN is listed once for every mode the control register can hold.
+ATTRIBUTES = [(rm, 0) for rm in (RM.RNE, RM.RTZ, RM.RUP, RM.RDN, RM.RNA)] + \
+             [(RM.DYN, mode) for mode in (RM.RNE, RM.RTZ, RM.RUP, RM.RDN, RM.RNA)]
+
+
+def attribute_text(attribute):
+    rm, mode = attribute
+    if rm == RM.DYN:
+        return f"DYN({ROUNDING_NAMES[mode]})"
+    return ROUNDING_NAMES[rm]
+
+
+# ----------------------------------------------------------------------------
+# Directed cases
+# ----------------------------------------------------------------------------
+@dataclass
+class Case:
+    opcode:    int
+    fmt:       int
+    attribute: tuple
+    a:         int
+    b:         int
+    name:      str = ""
+
+
+def case_program(cases, enables=0, batch=8):
+    """Load operands, run each case into its own register and read it back.
+
+    Cases are grouped by rounding attribute so that the control register is
+    written only when the dynamic mode changes.
+    """
+    program = []
+    mode = None
+    ordered = sorted(cases, key=lambda case: case.attribute[1] if case.attribute[0] == RM.DYN else -1)
+    for start in range(0, len(ordered), batch):
+        group = ordered[start:start + batch]
+        for index, case in enumerate(group):
+            program += move_in(2 * index, case.a)
+            program += move_in(2 * index + 1, case.b)
+        for index, case in enumerate(group):
+            rm, wanted = case.attribute
+            if rm == RM.DYN and wanted != mode:
+                program.append(write_control(control_value(enables, 0, wanted),
+                                             note=f"mode {ROUNDING_NAMES[wanted]}"))
+                mode = wanted
+            note = f"{case.name} {attribute_text(case.attribute)}".strip()
+            program.append(arith(case.opcode, case.fmt, rm, 2 * index, 2 * index + 1,
+                                 16 + index, note=note))
+        for index in range(len(group)):
+            program += read_out(16 + index)
+    return program
+
+
+def pair_cases(fmt, named, opcodes=(OP.ADD, OP.SUB), attributes=None, full=False):
+    """Every ordered pair of named operands for each opcode.
+
+    Without full, each pair takes one attribute per opcode in rotation, so
+    every attribute meets every operand class across the sweep.
+    """
+    cases = []
+    pool = attributes or ATTRIBUTES
+    for i, (name_a, a) in enumerate(named):
+        for j, (name_b, b) in enumerate(named):
+            for k, opcode in enumerate(opcodes):
+                chosen = pool if full else [pool[(i * 3 + j + k * 5) % len(pool)]]
+                for attribute in chosen:
+                    cases.append(Case(opcode, fmt, attribute, a, b,
+                                      f"{name_a} {OPCODE_NAMES[opcode]} {name_b}"))
+    return cases
+
+
+def preloaded_sweep(fmt, named, opcodes=(OP.ADD, OP.SUB), attributes=None,
+                    full=False, enables=0):
+    """Operands stay loaded in low registers, results rotate through the
+    registers above them and are read back in groups."""
+    pool = attributes or ATTRIBUTES
+    count = len(named)
+    assert count <= NREG - 8
+    result_regs = list(range(count, NREG))
+    program = []
+    for reg, (_, value) in enumerate(named):
+        program += move_in(reg, value)
+
+    jobs = {}
+    for i in range(count):
+        for j in range(count):
+            for k, opcode in enumerate(opcodes):
+                chosen = pool if full else [pool[(i * 3 + j + k * 5) % len(pool)]]
+                for attribute in chosen:
+                    jobs.setdefault(attribute, []).append((opcode, i, j))
+
+    for attribute in sorted(jobs, key=lambda item: (item[0] == RM.DYN, item[1])):
+        rm, mode = attribute
+        if rm == RM.DYN:
+            program.append(write_control(control_value(enables, 0, mode),
+                                         note=f"mode {ROUNDING_NAMES[mode]}"))
+        work = jobs[attribute]
+        for start in range(0, len(work), len(result_regs)):
+            group = work[start:start + len(result_regs)]
+            for reg, (opcode, i, j) in zip(result_regs, group):
+                note = f"{named[i][0]} {OPCODE_NAMES[opcode]} {named[j][0]} {attribute_text(attribute)}"
+                program.append(arith(opcode, fmt, rm, i, j, reg, note=note))
+            for reg, _ in zip(result_regs, group):
+                program += read_out(reg)
+    return program
+
+
+# ----------------------------------------------------------------------------
+# Random streams
+# ----------------------------------------------------------------------------
+@dataclass
+class StreamMix:
+    opcodes:       tuple = (OP.ADD, OP.SUB)
+    formats:       tuple = ARITH_FORMATS
+    dependent:     float = 0.3
+    reload:        float = 0.08
+    readback:      float = 0.04
+    control_write: float = 0.01
+    control_read:  float = 0.01
+    illegal:       float = 0.005
+    trap_enable:   float = 0.0
+    dynamic:       float = 0.2
+
+
+class RandomStream:
+    def __init__(self, rng, mix):
+        self.rng = rng
+        self.mix = mix
+        self.recent = []
+
+    def _source(self):
+        if self.recent and self.rng.random() < self.mix.dependent:
+            return self.rng.choice(self.recent[-3:])
+        return self.rng.randrange(NREG)
+
+    def _remember(self, reg):
+        self.recent.append(reg)
+        del self.recent[:-8]
+
+    def _control(self):
+        enables = 0
+        if self.rng.random() < self.mix.trap_enable:
+            enables = self.rng.getrandbits(5)
+        sticky = self.rng.getrandbits(5) if self.rng.random() < 0.3 else 0
+        mode = self.rng.randint(0, 4)
+        if self.rng.random() < 0.05:
+            mode = self.rng.choice((5, 6, 7))
+        return write_control(control_value(enables, sticky, mode), note="random mode")
+
+    def _illegal(self):
+        rng = self.rng
+        choice = rng.randrange(3)
+        if choice == 0:
+            opcode = rng.choice([code for code in range(64) if code not in OPCODE_NAMES])
+            return Instr(opcode, rng.randrange(8), rng.randrange(8), rng.randrange(32),
+                         rng.randrange(32), rng.randrange(32), rng.randrange(32),
+                         rng.getrandbits(64), note="illegal opcode")
+        opcode = rng.choice(self.mix.opcodes)
+        if choice == 1:
+            fmt = rng.choice([code for code in range(8) if code not in LEGAL_FORMATS[opcode]])
+            return arith(opcode, fmt, 0, self._source(), self._source(),
+                         rng.randrange(NREG), note="illegal format")
+        return arith(opcode, rng.choice(self.mix.formats), rng.choice((5, 6)),
+                     self._source(), self._source(), rng.randrange(NREG),
+                     note="illegal rounding")
+
+    def next(self):
+        rng = self.rng
+        mix = self.mix
+        draw = rng.random()
+        if draw < mix.reload:
+            reg = rng.randrange(NREG)
+            self._remember(reg)
+            return move_in(reg, random_operand(rng, rng.choice(mix.formats)),
+                           high_first=rng.random() < 0.5)
+        draw -= mix.reload
+        if draw < mix.readback:
+            return read_out(self._source())
+        draw -= mix.readback
+        if draw < mix.control_write:
+            return [self._control()]
+        draw -= mix.control_write
+        if draw < mix.control_read:
+            return [read_control()]
+        draw -= mix.control_read
+        if draw < mix.illegal:
+            return [self._illegal()]
+        rm = RM.DYN if rng.random() < mix.dynamic else rng.randint(0, 4)
+        dst = rng.randrange(NREG)
+        instr = arith(rng.choice(mix.opcodes), rng.choice(mix.formats), rm,
+                      self._source(), self._source(), dst, note="random")
+        self._remember(dst)
+        return [instr]
+
+    def take(self, count):
+        program = []
+        while len(program) < count:
+            program += self.next()
+        return program

@@ -1,0 +1,69 @@
+# ============================================================================
+# test_top_random.py : constrained random streams on fixed seeds
+# ============================================================================
+
+import random
+
+import cocotb
+
+from rdq_tb.bench import RANDOM_OPS, open_bench
+from rdq_tb.encodings import FMT
+from rdq_tb.program import RandomStream, StreamMix
+
+
+async def random_run(dut, name, mix, gap, ready, share, ack_delay=(0, 8)):
+    bench = await open_bench(dut, name, gap=gap, ready=ready, ack_delay=ack_delay)
+    rng = random.Random(name)
+    stream = RandomStream(rng, mix)
+    total = max(50, int(RANDOM_OPS * share))
+    sent = 0
+    while sent < total:
+        chunk = stream.take(min(200, total - sent))
+        sent += len(chunk)
+        bench.push(chunk)
+        while len(bench.issue.queue) > 50:
+            await bench.wait_cycles(10)
+    await bench.finish()
+    assert bench.scoreboard.accepted >= total
+    return bench
+
+
+@cocotb.test()
+async def test_random_dependent(dut):
+    """Long dependency chains: most sources are recent destinations."""
+    mix = StreamMix(dependent=0.85, reload=0.05)
+    await random_run(dut, "test_random_dependent", mix, gap=0.05, ready=0.9, share=0.25)
+
+
+@cocotb.test()
+async def test_random_independent(dut):
+    """Sources drawn over all registers with issue at full rate."""
+    mix = StreamMix(dependent=0.0, reload=0.06)
+    await random_run(dut, "test_random_independent", mix, gap=0.0, ready=1.0, share=0.25)
+
+
+@cocotb.test()
+async def test_random_mixed(dut):
+    """Formats and rounding attributes back to back with valid gaps, retire
+    backpressure and occasional control register writes."""
+    mix = StreamMix(dependent=0.4, reload=0.1, control_write=0.02, dynamic=0.4,
+                    illegal=0.005)
+    await random_run(dut, "test_random_mixed", mix, gap=0.3, ready=0.4, share=0.25)
+
+
+@cocotb.test()
+async def test_random_traps(dut):
+    """Trap enables written often, so traps, discards and acknowledges mix
+    with the stream."""
+    mix = StreamMix(dependent=0.4, reload=0.1, control_write=0.04, trap_enable=0.6,
+                    illegal=0.01)
+    await random_run(dut, "test_random_traps", mix, gap=0.15, ready=0.6, share=0.25,
+                     ack_delay=(0, 15))
+
+
+@cocotb.test()
+async def test_random_decimal128(dut):
+    """Decimal128 alone, weighted toward the classes and exponent limits
+    most likely to break alignment and rounding."""
+    mix = StreamMix(formats=(FMT.D128,), dependent=0.3, reload=0.2, dynamic=0.3)
+    await random_run(dut, "test_random_decimal128", mix, gap=0.1, ready=0.8, share=0.15)
