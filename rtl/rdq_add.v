@@ -88,11 +88,8 @@ module rdq_add (
   // Lowest coefficient position of a subnormal, as an exponent of its last
   // digit or bit: qmin for decimal, emin - 112 for binary128
   localparam integer ADD_D128_QMIN_VALUE = -RDQ_D128_BIAS;
-  localparam signed [ADD_WIDE_W-1:0] ADD_D128_QMIN = ADD_D128_QMIN_VALUE[ADD_WIDE_W-1:0];
   localparam integer ADD_D64_QMIN_VALUE = -RDQ_D64_BIAS;
-  localparam signed [ADD_WIDE_W-1:0] ADD_D64_QMIN = ADD_D64_QMIN_VALUE[ADD_WIDE_W-1:0];
   localparam integer ADD_B128_LMIN_VALUE = 1 - RDQ_B128_BIAS - (RDQ_BSIG_W - 1);
-  localparam signed [ADD_WIDE_W-1:0] ADD_B128_LMIN = ADD_B128_LMIN_VALUE[ADD_WIDE_W-1:0];
 
   localparam integer ADD_FRAME_GAP_VALUE = RDQ_WIN_W - RDQ_BSIG_W;
   localparam signed [ADD_WIDE_W-1:0] ADD_FRAME_GAP = ADD_FRAME_GAP_VALUE[ADD_WIDE_W-1:0];
@@ -179,8 +176,6 @@ module rdq_add (
   wire add_dec_e4 = (iss_format_e4 == RDQ_FMT_D64) | (iss_format_e4 == RDQ_FMT_D128);
   wire add_d128_e4 = iss_format_e4 == RDQ_FMT_D128;
 
-  wire [RDQ_WIN_W-1:0] add_x_e4 = mul_valid_e4 ? mul_carry_e4 : aln_x_e4;
-  wire [RDQ_WIN_W-1:0] add_y_e4 = mul_valid_e4 ? mul_sum_e4 : aln_y_e4;
   wire add_sub_e4 = ~mul_valid_e4 & aln_sub_e4;
   wire add_sticky_e4 = mul_valid_e4 ? mul_sticky_e4 : aln_sticky_e4;
   wire add_sign_e4 = mul_valid_e4 ? mul_sign_e4 : aln_sign_e4;
@@ -189,68 +184,247 @@ module rdq_add (
   wire add_cin_mul_e4 = mul_valid_e4 & mul_cin_e4;
 
   // No shift of Y in a subtraction: exact, and Y may be the larger operand
-  wire add_exact_e4 = add_sub_e4 & (aln_rsh_e4 == {ADD_POS_W{1'b0}});
+  wire add_aln_exact_e4 = aln_sub_e4 & (aln_rsh_e4 == {ADD_POS_W{1'b0}});
+  wire add_exact_e4 = ~mul_valid_e4 & add_aln_exact_e4;
   wire add_near_e4 = add_sub_e4 & (aln_rsh_e4 <= 8'd1);
 
   // ---------------------------------------------------------------------------
-  // Round position
-  // ---------------------------------------------------------------------------
-  wire signed [ADD_WIDE_W-1:0] add_exp_wide_e4 = {{2{add_exp_e4[RDQ_EXP_W-1]}}, add_exp_e4};
-  wire signed [ADD_WIDE_W-1:0] add_pref_wide_e4 = {{2{add_pref_e4[RDQ_EXP_W-1]}}, add_pref_e4};
-
-  wire signed [ADD_WIDE_W-1:0] add_lcase_e4 = add_dec_e4 ?
-      ((add_sub_e4 & ~add_exact_e4) ? ADD_DEC_LSUB : ADD_DEC_LADD) :
-      (add_sub_e4 ? ADD_BIN_LSUB : ADD_BIN_LADD);
-  wire signed [ADD_WIDE_W-1:0] add_lowest_e4 = add_dec_e4 ?
-      (add_d128_e4 ? ADD_D128_QMIN : ADD_D64_QMIN) : ADD_B128_LMIN;
-  wire signed [ADD_WIDE_W-1:0] add_lpref_e4 = add_pref_wide_e4 - add_exp_wide_e4;
-  wire signed [ADD_WIDE_W-1:0] add_lsub_e4 = add_lowest_e4 - add_exp_wide_e4;
-
-  wire add_pref_wins_e4 = add_dec_e4 & (add_lpref_e4 > add_lcase_e4);
-  wire signed [ADD_WIDE_W-1:0] add_lnorm_e4 = add_pref_wins_e4 ? add_lpref_e4 : add_lcase_e4;
-  wire add_lmin_e4 = add_lsub_e4 >= add_lnorm_e4;
-  wire signed [ADD_WIDE_W-1:0] add_lraw_e4 = add_lmin_e4 ? add_lsub_e4 : add_lnorm_e4;
-
-  // A position above the window only comes from a multiplier result outside
-  // its contract. It is clamped so the masks stay one-hot.
-  wire signed [ADD_WIDE_W-1:0] add_ltop_e4 = add_dec_e4 ? ADD_DEC_LTOP : ADD_BIN_LTOP;
-  wire [ADD_POS_W-1:0] add_rpos_e4 = (add_lraw_e4 > add_ltop_e4) ? add_ltop_e4[ADD_POS_W-1:0] :
-      add_lraw_e4[ADD_POS_W-1:0];
-
-  // ---------------------------------------------------------------------------
-  // Injection constant
+  // Injection modes
   // ---------------------------------------------------------------------------
   wire add_rm_near_e4 = (iss_rm_e4 == RDQ_RM_RNE) | (iss_rm_e4 == RDQ_RM_RNA);
-  wire add_rm_away_e4 = ((iss_rm_e4 == RDQ_RM_RUP) & ~add_sign_e4) |
-      ((iss_rm_e4 == RDQ_RM_RDN) & add_sign_e4);
+  wire add_rm_up_e4 = iss_rm_e4 == RDQ_RM_RUP;
+  wire add_rm_down_e4 = iss_rm_e4 == RDQ_RM_RDN;
+  wire add_rm_away_e4 = (add_rm_up_e4 & ~add_sign_e4) | (add_rm_down_e4 & add_sign_e4);
   wire add_inj_near_e4 = ~add_exact_e4 & add_rm_near_e4;
   wire add_inj_away_e4 = ~add_exact_e4 & add_rm_away_e4;
   wire [ADD_MODE_W-1:0] add_mode_e4 = add_inj_near_e4 ? ADD_MODE_NEAR :
       add_inj_away_e4 ? ADD_MODE_AWAY : ADD_MODE_NONE;
 
+  wire add_aln_near_e4 = ~add_aln_exact_e4 & add_rm_near_e4;
+  wire add_aln_away_e4 = ~add_aln_exact_e4 &
+      ((add_rm_up_e4 & ~aln_sign_e4) | (add_rm_down_e4 & aln_sign_e4));
+  wire add_mul_near_e4 = add_rm_near_e4;
+  wire add_mul_away_e4 = (add_rm_up_e4 & ~mul_sign_e4) | (add_rm_down_e4 & mul_sign_e4);
+
+  // ---------------------------------------------------------------------------
+  // Candidate positions of each source
+  // ---------------------------------------------------------------------------
+  // Both sources are decoded in parallel and mul_valid_e4 picks the sum
+  // input last, because the position arithmetic is the long path of E4. A
+  // candidate c - e against a fixed c needs no subtraction: its range comes
+  // from comparing e with c and c - 256, and its low byte from the low bytes.
+  wire signed [RDQ_EXP_W-1:0] add_aln_exp_s_e4 = aln_exp_e4;
+  wire signed [RDQ_EXP_W-1:0] add_aln_pref_s_e4 = aln_pref_e4;
+  wire signed [RDQ_EXP_W-1:0] add_mul_exp_s_e4 = mul_exp_e4;
+  wire signed [RDQ_EXP_W-1:0] add_mul_pref_s_e4 = mul_pref_e4;
+
+  wire [2:0] add_aln_sub_in_e4;
+  wire [2:0] add_aln_sub_far_e4;
+  wire [3*ADD_POS_W-1:0] add_aln_sub_low_e4;
+  wire [2:0] add_mul_sub_in_e4;
+  wire [2:0] add_mul_sub_far_e4;
+  wire [3*ADD_POS_W-1:0] add_mul_sub_low_e4;
+  wire [2:0] add_aln_sub_pref_e4;
+  wire [2:0] add_mul_sub_pref_e4;
+
+  // Lowest positions of binary128, decimal128 and decimal64, in that order
+  generate
+    for (group = 0; group < 3; group = group + 1) begin : g_lowest
+      localparam integer LOWEST = (group == 0) ? ADD_B128_LMIN_VALUE :
+          (group == 1) ? ADD_D128_QMIN_VALUE : ADD_D64_QMIN_VALUE;
+      localparam integer LOWEST_FAR = LOWEST - 256;
+      localparam signed [RDQ_EXP_W-1:0] EDGE = LOWEST[RDQ_EXP_W-1:0];
+      localparam signed [RDQ_EXP_W-1:0] EDGE_FAR = LOWEST_FAR[RDQ_EXP_W-1:0];
+      localparam [ADD_POS_W-1:0] EDGE_LOW = EDGE[ADD_POS_W-1:0];
+
+      assign add_aln_sub_in_e4[group] = add_aln_exp_s_e4 <= EDGE;
+      assign add_aln_sub_far_e4[group] = add_aln_exp_s_e4 <= EDGE_FAR;
+      assign add_aln_sub_low_e4[group*ADD_POS_W+:ADD_POS_W] = EDGE_LOW - aln_exp_e4[ADD_POS_W-1:0];
+      assign add_aln_sub_pref_e4[group] = add_aln_pref_s_e4 <= EDGE;
+      assign add_mul_sub_in_e4[group] = add_mul_exp_s_e4 <= EDGE;
+      assign add_mul_sub_far_e4[group] = add_mul_exp_s_e4 <= EDGE_FAR;
+      assign add_mul_sub_low_e4[group*ADD_POS_W+:ADD_POS_W] = EDGE_LOW - mul_exp_e4[ADD_POS_W-1:0];
+      assign add_mul_sub_pref_e4[group] = add_mul_pref_s_e4 <= EDGE;
+    end
+  endgenerate
+
+  wire signed [ADD_WIDE_W-1:0] add_aln_lpref_e4 = {{2{aln_pref_e4[RDQ_EXP_W-1]}}, aln_pref_e4} -
+      {{2{aln_exp_e4[RDQ_EXP_W-1]}}, aln_exp_e4};
+  wire signed [ADD_WIDE_W-1:0] add_mul_lpref_e4 = {{2{mul_pref_e4[RDQ_EXP_W-1]}}, mul_pref_e4} -
+      {{2{mul_exp_e4[RDQ_EXP_W-1]}}, mul_exp_e4};
+  wire add_aln_pref_in_e4 = add_aln_pref_s_e4 >= add_aln_exp_s_e4;
+  wire add_aln_pref_far_e4 = add_aln_lpref_e4 > 18'sd255;
+  wire add_mul_pref_in_e4 = add_mul_pref_s_e4 >= add_mul_exp_s_e4;
+  wire add_mul_pref_far_e4 = add_mul_lpref_e4 > 18'sd255;
+
+  wire add_aln_sub_lcase_e4 = aln_sub_e4 & ~add_aln_exact_e4;
+
+  // ---------------------------------------------------------------------------
+  // Round position
+  // ---------------------------------------------------------------------------
+  // l = min(ltop, max(lcase, lpref, lsub)), where lpref only counts for
+  // decimal. Every comparison is made on its own from the decoded ranges,
+  // and lsub >= lpref reduces to lowest >= pref.
+  wire [ADD_POS_W-1:0] add_ltop_e4 = add_dec_e4 ? ADD_DEC_LTOP[ADD_POS_W-1:0] :
+      ADD_BIN_LTOP[ADD_POS_W-1:0];
+  wire [ADD_POS_W-1:0] add_aln_lcase_e4 = add_dec_e4 ?
+      (add_aln_sub_lcase_e4 ? ADD_DEC_LSUB[ADD_POS_W-1:0] : ADD_DEC_LADD[ADD_POS_W-1:0]) :
+      (aln_sub_e4 ? ADD_BIN_LSUB[ADD_POS_W-1:0] : ADD_BIN_LADD[ADD_POS_W-1:0]);
+  wire [ADD_POS_W-1:0] add_mul_lcase_e4 = add_dec_e4 ? ADD_DEC_LADD[ADD_POS_W-1:0] :
+      ADD_BIN_LADD[ADD_POS_W-1:0];
+  wire add_aln_sub_in_sel_e4 = (add_dec_e4 ? (add_d128_e4 ? add_aln_sub_in_e4[1] : add_aln_sub_in_e4[2]) : add_aln_sub_in_e4[0]);
+  wire add_aln_sub_far_sel_e4 = (add_dec_e4 ? (add_d128_e4 ? add_aln_sub_far_e4[1] : add_aln_sub_far_e4[2]) : add_aln_sub_far_e4[0]);
+  wire [ADD_POS_W-1:0] add_aln_sub_low_sel_e4 = add_dec_e4 ?
+      (add_d128_e4 ? add_aln_sub_low_e4[ADD_POS_W+:ADD_POS_W] : add_aln_sub_low_e4[2*ADD_POS_W+:ADD_POS_W]) :
+      add_aln_sub_low_e4[0+:ADD_POS_W];
+  wire add_mul_sub_in_sel_e4 = (add_dec_e4 ? (add_d128_e4 ? add_mul_sub_in_e4[1] : add_mul_sub_in_e4[2]) : add_mul_sub_in_e4[0]);
+  wire add_mul_sub_far_sel_e4 = (add_dec_e4 ? (add_d128_e4 ? add_mul_sub_far_e4[1] : add_mul_sub_far_e4[2]) : add_mul_sub_far_e4[0]);
+  wire [ADD_POS_W-1:0] add_mul_sub_low_sel_e4 = add_dec_e4 ?
+      (add_d128_e4 ? add_mul_sub_low_e4[ADD_POS_W+:ADD_POS_W] : add_mul_sub_low_e4[2*ADD_POS_W+:ADD_POS_W]) :
+      add_mul_sub_low_e4[0+:ADD_POS_W];
+  wire [ADD_POS_W-1:0] add_aln_pref_low_e4 = add_aln_lpref_e4[ADD_POS_W-1:0];
+  wire [ADD_POS_W-1:0] add_mul_pref_low_e4 = add_mul_lpref_e4[ADD_POS_W-1:0];
+
+  wire add_aln_pref_wins_e4 = add_dec_e4 & (add_aln_pref_far_e4 |
+      (add_aln_pref_in_e4 & (add_aln_pref_low_e4 > add_aln_lcase_e4)));
+  wire add_aln_sub_case_e4 = add_aln_sub_far_sel_e4 |
+      (add_aln_sub_in_sel_e4 & (add_aln_sub_low_sel_e4 >= add_aln_lcase_e4));
+  wire add_aln_lmin_e4 = add_aln_pref_wins_e4 ? (add_dec_e4 ? (add_d128_e4 ? add_aln_sub_pref_e4[1] : add_aln_sub_pref_e4[2]) : add_aln_sub_pref_e4[0]) :
+      add_aln_sub_case_e4;
+  wire add_aln_pref_over_e4 = add_aln_pref_far_e4 |
+      (add_aln_pref_in_e4 & (add_aln_pref_low_e4 > add_ltop_e4));
+  wire add_aln_sub_over_e4 = add_aln_sub_far_sel_e4 |
+      (add_aln_sub_in_sel_e4 & (add_aln_sub_low_sel_e4 > add_ltop_e4));
+  wire add_aln_over_e4 = add_aln_lmin_e4 ? add_aln_sub_over_e4 :
+      (add_aln_pref_wins_e4 & add_aln_pref_over_e4);
+  wire [ADD_POS_W-1:0] add_aln_rpos_e4 = add_aln_over_e4 ? add_ltop_e4 :
+      add_aln_lmin_e4 ? add_aln_sub_low_sel_e4 :
+      add_aln_pref_wins_e4 ? add_aln_pref_low_e4 : add_aln_lcase_e4;
+
+  wire add_mul_pref_wins_e4 = add_dec_e4 & (add_mul_pref_far_e4 |
+      (add_mul_pref_in_e4 & (add_mul_pref_low_e4 > add_mul_lcase_e4)));
+  wire add_mul_sub_case_e4 = add_mul_sub_far_sel_e4 |
+      (add_mul_sub_in_sel_e4 & (add_mul_sub_low_sel_e4 >= add_mul_lcase_e4));
+  wire add_mul_lmin_e4 = add_mul_pref_wins_e4 ? (add_dec_e4 ? (add_d128_e4 ? add_mul_sub_pref_e4[1] : add_mul_sub_pref_e4[2]) : add_mul_sub_pref_e4[0]) :
+      add_mul_sub_case_e4;
+  wire add_mul_pref_over_e4 = add_mul_pref_far_e4 |
+      (add_mul_pref_in_e4 & (add_mul_pref_low_e4 > add_ltop_e4));
+  wire add_mul_sub_over_e4 = add_mul_sub_far_sel_e4 |
+      (add_mul_sub_in_sel_e4 & (add_mul_sub_low_sel_e4 > add_ltop_e4));
+  wire add_mul_over_e4 = add_mul_lmin_e4 ? add_mul_sub_over_e4 :
+      (add_mul_pref_wins_e4 & add_mul_pref_over_e4);
+  wire [ADD_POS_W-1:0] add_mul_rpos_e4 = add_mul_over_e4 ? add_ltop_e4 :
+      add_mul_lmin_e4 ? add_mul_sub_low_sel_e4 :
+      add_mul_pref_wins_e4 ? add_mul_pref_low_e4 : add_mul_lcase_e4;
+
+  // A position above the window only comes from a multiplier result outside
+  // its contract. It is clamped so the masks stay one-hot.
+  wire add_lmin_e4 = mul_valid_e4 ? add_mul_lmin_e4 : add_aln_lmin_e4;
+  wire [ADD_POS_W-1:0] add_rpos_e4 = mul_valid_e4 ? add_mul_rpos_e4 : add_aln_rpos_e4;
+
+  // ---------------------------------------------------------------------------
+  // Position masks
+  // ---------------------------------------------------------------------------
+  // Position p lies below l exactly when it lies below ltop and below one of
+  // the candidates. Position p is l - 1 when p is below l and p + 1 is not.
+  wire [RDQ_WIN_DIG:0] add_aln_dbelow_e4;
+  wire [RDQ_WIN_DIG:0] add_mul_dbelow_e4;
+  wire [RDQ_WIN_W:0] add_aln_bbelow_e4;
+  wire [RDQ_WIN_W:0] add_mul_bbelow_e4;
+
+  assign add_aln_dbelow_e4[RDQ_WIN_DIG] = 1'b0;
+  assign add_mul_dbelow_e4[RDQ_WIN_DIG] = 1'b0;
+  assign add_aln_bbelow_e4[RDQ_WIN_W]   = 1'b0;
+  assign add_mul_bbelow_e4[RDQ_WIN_W]   = 1'b0;
+
+  generate
+    for (group = 0; group < RDQ_WIN_DIG; group = group + 1) begin : g_dpos
+      localparam [ADD_POS_W-1:0] POS = group[ADD_POS_W-1:0];
+
+      if (group >= ADD_DEC_LTOP_VALUE) begin : g_top
+        assign add_aln_dbelow_e4[group] = 1'b0;
+        assign add_mul_dbelow_e4[group] = 1'b0;
+      end else begin : g_below
+        wire aln_lcase = (group == 0) | ((group == 1) & ~add_aln_sub_lcase_e4);
+        wire mul_lcase = group <= 1;
+        wire aln_pref = add_aln_pref_far_e4 |
+            (add_aln_pref_in_e4 & (POS < add_aln_lpref_e4[ADD_POS_W-1:0]));
+        wire mul_pref = add_mul_pref_far_e4 |
+            (add_mul_pref_in_e4 & (POS < add_mul_lpref_e4[ADD_POS_W-1:0]));
+        wire aln_d128 = add_aln_sub_far_e4[1] |
+            (add_aln_sub_in_e4[1] & (POS < add_aln_sub_low_e4[ADD_POS_W+:ADD_POS_W]));
+        wire aln_d64 = add_aln_sub_far_e4[2] |
+            (add_aln_sub_in_e4[2] & (POS < add_aln_sub_low_e4[2*ADD_POS_W+:ADD_POS_W]));
+        wire mul_d128 = add_mul_sub_far_e4[1] |
+            (add_mul_sub_in_e4[1] & (POS < add_mul_sub_low_e4[ADD_POS_W+:ADD_POS_W]));
+        wire mul_d64 = add_mul_sub_far_e4[2] |
+            (add_mul_sub_in_e4[2] & (POS < add_mul_sub_low_e4[2*ADD_POS_W+:ADD_POS_W]));
+
+        assign add_aln_dbelow_e4[group] = aln_lcase | aln_pref | (add_d128_e4 ? aln_d128 : aln_d64);
+        assign add_mul_dbelow_e4[group] = mul_lcase | mul_pref | (add_d128_e4 ? mul_d128 : mul_d64);
+      end
+    end
+
+    for (bit_index = 0; bit_index < RDQ_WIN_W; bit_index = bit_index + 1) begin : g_bpos
+      localparam [ADD_POS_W-1:0] POS = bit_index[ADD_POS_W-1:0];
+      localparam [ADD_POS_W-1:0] BIN_LSUB = ADD_BIN_LSUB[ADD_POS_W-1:0];
+
+      if (bit_index >= ADD_BIN_LTOP_VALUE) begin : g_top
+        assign add_aln_bbelow_e4[bit_index] = 1'b0;
+        assign add_mul_bbelow_e4[bit_index] = 1'b0;
+      end else begin : g_below
+        wire aln_lcase = (POS < BIN_LSUB) | ((POS == BIN_LSUB) & ~aln_sub_e4);
+        wire mul_lcase = POS <= BIN_LSUB;
+        wire aln_b128 = add_aln_sub_far_e4[0] |
+            (add_aln_sub_in_e4[0] & (POS < add_aln_sub_low_e4[ADD_POS_W-1:0]));
+        wire mul_b128 = add_mul_sub_far_e4[0] |
+            (add_mul_sub_in_e4[0] & (POS < add_mul_sub_low_e4[ADD_POS_W-1:0]));
+
+        assign add_aln_bbelow_e4[bit_index] = aln_lcase | aln_b128;
+        assign add_mul_bbelow_e4[bit_index] = mul_lcase | mul_b128;
+      end
+    end
+  endgenerate
+
+  wire [RDQ_WIN_DIG-1:0] add_aln_dat_e4 = add_aln_dbelow_e4[RDQ_WIN_DIG-1:0] &
+      ~add_aln_dbelow_e4[RDQ_WIN_DIG:1];
+  wire [RDQ_WIN_DIG-1:0] add_mul_dat_e4 = add_mul_dbelow_e4[RDQ_WIN_DIG-1:0] &
+      ~add_mul_dbelow_e4[RDQ_WIN_DIG:1];
+  wire [RDQ_WIN_W-1:0] add_aln_bat_e4 = add_aln_bbelow_e4[RDQ_WIN_W-1:0] &
+      ~add_aln_bbelow_e4[RDQ_WIN_W:1];
+  wire [RDQ_WIN_W-1:0] add_mul_bat_e4 = add_mul_bbelow_e4[RDQ_WIN_W-1:0] &
+      ~add_mul_bbelow_e4[RDQ_WIN_W:1];
+
+  // ---------------------------------------------------------------------------
+  // Injection constant
+  // ---------------------------------------------------------------------------
   // Half a unit at the round position (5 or 1), or a unit less one (nines or
   // ones) at and below it. X is zero there, so the constant is ORed in.
-  wire [ADD_POS_W-1:0] add_jpos_e4 = add_rpos_e4 - 8'd1;
-  wire [RDQ_WIN_W-1:0] add_inj_e4;
+  wire [RDQ_WIN_W-1:0] add_aln_xi_e4;
+  wire [RDQ_WIN_W-1:0] add_mul_xi_e4;
 
   generate
     for (bit_index = 0; bit_index < RDQ_WIN_W; bit_index = bit_index + 1) begin : g_inj
-      localparam [ADD_POS_W-1:0] DIGIT_POS = bit_index[ADD_POS_W+1:2];
-      localparam [ADD_POS_W-1:0] BIT_POS = bit_index[ADD_POS_W-1:0];
+      localparam integer DIGIT_POS = bit_index / 4;
       localparam integer IN_DIGIT = bit_index & 3;
       localparam HALF_BIT = (IN_DIGIT == 0) || (IN_DIGIT == 2);
       localparam NINE_BIT = (IN_DIGIT == 0) || (IN_DIGIT == 3);
 
-      wire at_round = add_dec_e4 ? (DIGIT_POS == add_jpos_e4) : (BIT_POS == add_jpos_e4);
-      wire below_unit = add_dec_e4 ? (DIGIT_POS < add_rpos_e4) : (BIT_POS < add_rpos_e4);
+      wire aln_at = add_dec_e4 ? (HALF_BIT & add_aln_dat_e4[DIGIT_POS]) : add_aln_bat_e4[bit_index];
+      wire aln_below = add_dec_e4 ? (NINE_BIT & add_aln_dbelow_e4[DIGIT_POS]) :
+          add_aln_bbelow_e4[bit_index];
+      wire mul_at = add_dec_e4 ? (HALF_BIT & add_mul_dat_e4[DIGIT_POS]) : add_mul_bat_e4[bit_index];
+      wire mul_below = add_dec_e4 ? (NINE_BIT & add_mul_dbelow_e4[DIGIT_POS]) :
+          add_mul_bbelow_e4[bit_index];
 
-      assign add_inj_e4[bit_index] =
-          (add_inj_near_e4 & at_round & (~add_dec_e4 | HALF_BIT)) |
-          (add_inj_away_e4 & below_unit & (~add_dec_e4 | NINE_BIT));
+      assign add_aln_xi_e4[bit_index] = aln_x_e4[bit_index] | (add_aln_near_e4 & aln_at) |
+          (add_aln_away_e4 & aln_below);
+      assign add_mul_xi_e4[bit_index] = mul_carry_e4[bit_index] | (add_mul_near_e4 & mul_at) |
+          (add_mul_away_e4 & mul_below);
     end
   endgenerate
 
-  wire [RDQ_WIN_W-1:0] add_xi_e4 = add_x_e4 | add_inj_e4;
+  wire [RDQ_WIN_W-1:0] add_xi_e4 = mul_valid_e4 ? add_mul_xi_e4 : add_aln_xi_e4;
 
   // ---------------------------------------------------------------------------
   // Carry-in choice
@@ -274,11 +448,15 @@ module rdq_add (
 
   generate
     for (group = 0; group < RDQ_WIN_DIG; group = group + 1) begin : g_ypre
-      wire [ADD_DIG_BITS-1:0] digit = add_y_e4[group*ADD_DIG_BITS+:ADD_DIG_BITS];
-      wire [ADD_DIG_BITS-1:0] plus6 = digit + 4'd6;
+      wire [ADD_DIG_BITS-1:0] aln_digit = aln_y_e4[group*ADD_DIG_BITS+:ADD_DIG_BITS];
+      wire [ADD_DIG_BITS-1:0] mul_digit = mul_sum_e4[group*ADD_DIG_BITS+:ADD_DIG_BITS];
+      wire [ADD_DIG_BITS-1:0] aln_plus6 = aln_digit + 4'd6;
+      wire [ADD_DIG_BITS-1:0] mul_plus6 = mul_digit + 4'd6;
+      wire [ADD_DIG_BITS-1:0] aln_ys = aln_sub_e4 ? ~aln_digit :
+          (add_dec_e4 ? aln_plus6 : aln_digit);
+      wire [ADD_DIG_BITS-1:0] mul_ys = add_dec_e4 ? mul_plus6 : mul_digit;
 
-      assign add_ys_e4[group*ADD_DIG_BITS+:ADD_DIG_BITS] = add_sub_e4 ? ~digit :
-          (add_dec_e4 ? plus6 : digit);
+      assign add_ys_e4[group*ADD_DIG_BITS+:ADD_DIG_BITS] = mul_valid_e4 ? mul_ys : aln_ys;
     end
   endgenerate
 
@@ -306,7 +484,7 @@ module rdq_add (
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Carry tree, levels 1 to 3 here and 4 to 6 in E5
+  // Carry tree, levels 1 and 2 here and 3 to 6 in E5
   // ---------------------------------------------------------------------------
   wire [RDQ_WIN_DIG-1:0] add_carry0_e5;
   wire [RDQ_WIN_DIG-1:0] add_carry1_e5;
@@ -316,7 +494,7 @@ module rdq_add (
   rdq_pfx #(
       .GROUPS(RDQ_WIN_DIG),
       .LEVELS(6),
-      .SPLIT (3)
+      .SPLIT (2)
   ) u_pfx (
       .clk       (clk),
       .grp_gen   (add_grp_gen_e4),

@@ -44,7 +44,6 @@ module rdq_rnd (
   // Widths and constants
   // ---------------------------------------------------------------------------
   localparam integer RND_POS_W = 8;
-  localparam integer RND_IDX_W = 9;
   localparam integer RND_MODE_W = 2;
   localparam integer RND_CLS_W = 3;
   localparam integer RND_CNT_W = 8;
@@ -89,13 +88,16 @@ module rdq_rnd (
   localparam integer RND_D64_BIAS_VALUE = RDQ_D64_BIAS;
   localparam [RDQ_EXP_W-1:0] RND_D64_BIAS = RND_D64_BIAS_VALUE[RDQ_EXP_W-1:0];
 
+  // Biased qmax
+  localparam integer RND_D128_QMAX_B_VALUE = RDQ_D128_QMAX + RDQ_D128_BIAS;
+  localparam integer RND_D64_QMAX_B_VALUE = RDQ_D64_QMAX + RDQ_D64_BIAS;
+  localparam [RDQ_EXP_W-1:0] RND_D128_QMAX_B = RND_D128_QMAX_B_VALUE[RDQ_EXP_W-1:0];
+  localparam [RDQ_EXP_W-1:0] RND_D64_QMAX_B = RND_D64_QMAX_B_VALUE[RDQ_EXP_W-1:0];
+
   // Coefficient span above the round position
   localparam integer RND_SPAN_D128_VALUE = RDQ_DIG34 - 1;
-  localparam [RND_IDX_W-1:0] RND_SPAN_D128 = RND_SPAN_D128_VALUE[RND_IDX_W-1:0];
   localparam integer RND_SPAN_D64_VALUE = RDQ_DIG16 - 1;
-  localparam [RND_IDX_W-1:0] RND_SPAN_D64 = RND_SPAN_D64_VALUE[RND_IDX_W-1:0];
   localparam integer RND_SPAN_B128_VALUE = RDQ_BSIG_W - 1;
-  localparam [RND_IDX_W-1:0] RND_SPAN_B128 = RND_SPAN_B128_VALUE[RND_IDX_W-1:0];
 
   // Digits of decimal64 above its coefficient in the 34-digit field
   localparam integer RND_D64_GAP_VALUE = RDQ_DIG34 - RDQ_DIG16;
@@ -194,9 +196,29 @@ module rdq_rnd (
   // ---------------------------------------------------------------------------
   // Position masks
   // ---------------------------------------------------------------------------
-  wire [RND_IDX_W-1:0] rnd_lpos_e6 = {1'b0, add_rpos_e6};
-  wire [RND_IDX_W-1:0] rnd_top_e6 = rnd_lpos_e6 + (rnd_dec_e6 ?
-      (rnd_d128_e6 ? RND_SPAN_D128 : RND_SPAN_D64) : RND_SPAN_B128);
+  // Entry k of a thermometer is set when position k - 2 lies below l, so the
+  // two entries under position 0 are always set. Digit and bit thermometers
+  // depend on l alone, and the format only picks between them per bit.
+  localparam integer RND_DTHERM_W = RND_EXT_DIG + 4;
+  localparam integer RND_BTHERM_W = RND_EXT_W + 4;
+
+  wire [RND_DTHERM_W-1:0] rnd_dtherm_e6;
+  wire [RND_BTHERM_W-1:0] rnd_btherm_e6;
+
+  generate
+    for (bit_index = 0; bit_index < RND_BTHERM_W; bit_index = bit_index + 1) begin : g_therm
+      localparam integer POS_VALUE = bit_index - 2;
+      localparam [RND_POS_W-1:0] POS = POS_VALUE[RND_POS_W-1:0];
+
+      if (bit_index < 2) begin : g_under
+        assign rnd_btherm_e6[bit_index] = 1'b1;
+      end else begin : g_pos
+        assign rnd_btherm_e6[bit_index] = POS < add_rpos_e6;
+      end
+    end
+  endgenerate
+
+  assign rnd_dtherm_e6 = rnd_btherm_e6[RND_DTHERM_W-1:0];
 
   wire [RND_EXT_W-1:0] rnd_below_l_e6;
   wire [RND_EXT_W-1:0] rnd_below_j_e6;
@@ -212,26 +234,47 @@ module rdq_rnd (
   // lie below it, m = l + 1 is the round position after a carry out.
   generate
     for (bit_index = 0; bit_index < RND_EXT_W; bit_index = bit_index + 1) begin : g_mask
-      localparam [RND_IDX_W-1:0] DIGIT_POS = bit_index[RND_IDX_W+1:2];
-      localparam [RND_IDX_W-1:0] BIT_POS = bit_index[RND_IDX_W-1:0];
+      localparam integer DIGIT_POS = bit_index / 4;
       localparam integer IN_DIGIT = bit_index & 3;
       localparam HALF_BIT = (IN_DIGIT == 0) || (IN_DIGIT == 2);
       localparam NINE_BIT = (IN_DIGIT == 0) || (IN_DIGIT == 3);
 
-      wire [RND_IDX_W-1:0] pos = rnd_dec_e6 ? DIGIT_POS : BIT_POS;
+      // Thermometer entries of positions p - 2 to p + 2
+      wire [4:0] dwin = rnd_dtherm_e6[DIGIT_POS+:5];
+      wire [4:0] bwin = rnd_btherm_e6[bit_index+:5];
+      wire [4:0] win = rnd_dec_e6 ? dwin : bwin;
 
-      assign rnd_below_l_e6[bit_index] = pos < rnd_lpos_e6;
-      assign rnd_below_j_e6[bit_index] = (pos + 9'd1) < rnd_lpos_e6;
-      assign rnd_below_i_e6[bit_index] = (pos + 9'd2) < rnd_lpos_e6;
-      assign rnd_at_j_e6[bit_index] = (pos + 9'd1) == rnd_lpos_e6;
-      assign rnd_at_i_e6[bit_index] = (pos + 9'd2) == rnd_lpos_e6;
-      assign rnd_at_l_e6[bit_index] = pos == rnd_lpos_e6;
-      assign rnd_at_m_e6[bit_index] = pos == (rnd_lpos_e6 + 9'd1);
-      if (bit_index == 0) begin : g_bottom
-        assign rnd_above_e6[bit_index] = 1'b0;
-      end else begin : g_upper
-        assign rnd_above_e6[bit_index] = pos > rnd_top_e6;
+      wire dec_above_d128;
+      wire dec_above_d64;
+      wire bin_above;
+
+      assign rnd_below_l_e6[bit_index] = win[2];
+      assign rnd_below_j_e6[bit_index] = win[3];
+      assign rnd_below_i_e6[bit_index] = win[4];
+      assign rnd_at_j_e6[bit_index] = win[2] & ~win[3];
+      assign rnd_at_i_e6[bit_index] = win[3] & ~win[4];
+      assign rnd_at_l_e6[bit_index] = win[1] & ~win[2];
+      assign rnd_at_m_e6[bit_index] = win[0] & ~win[1];
+
+      // Above the top position l + span
+      if (DIGIT_POS > RND_SPAN_D128_VALUE) begin : g_d128_above
+        assign dec_above_d128 = ~rnd_dtherm_e6[DIGIT_POS-RND_SPAN_D128_VALUE+1];
+      end else begin : g_d128_below
+        assign dec_above_d128 = 1'b0;
       end
+      if (DIGIT_POS > RND_SPAN_D64_VALUE) begin : g_d64_above
+        assign dec_above_d64 = ~rnd_dtherm_e6[DIGIT_POS-RND_SPAN_D64_VALUE+1];
+      end else begin : g_d64_below
+        assign dec_above_d64 = 1'b0;
+      end
+      if (bit_index > RND_SPAN_B128_VALUE) begin : g_bin_above
+        assign bin_above = ~rnd_btherm_e6[bit_index-RND_SPAN_B128_VALUE+1];
+      end else begin : g_bin_below
+        assign bin_above = 1'b0;
+      end
+
+      assign rnd_above_e6[bit_index] = rnd_dec_e6 ?
+          (rnd_d128_e6 ? dec_above_d128 : dec_above_d64) : bin_above;
 
       // Low part of the selected sum when the exact part below l is zero
       assign rnd_lowref_e6[bit_index] =
@@ -334,11 +377,13 @@ module rdq_rnd (
   // ---------------------------------------------------------------------------
   // Truncated coefficient
   // ---------------------------------------------------------------------------
+  // The zero pad covers the largest shift, so every index reads inside the
+  // vector and a position past the window reads zeros.
+  localparam integer RND_PAD_W = (1 << RND_SHAMT_W) + RDQ_COEF_W + RND_DIG_BITS - 1;
+
   wire [RND_SHAMT_W-1:0] rnd_rsh_e6 = rnd_dec_e6 ? {add_rpos_e6[RND_SHAMT_W-3:0], 2'b00} :
       add_rpos_e6;
-  wire [RND_EXT_W+RDQ_COEF_W+RND_DIG_BITS-1:0] rnd_h_pad_e6 = {
-    {(RDQ_COEF_W + RND_DIG_BITS) {1'b0}}, rnd_h_e6
-  };
+  wire [RND_PAD_W-1:0] rnd_h_pad_e6 = {{(RND_PAD_W - RND_EXT_W) {1'b0}}, rnd_h_e6};
   wire [RDQ_COEF_W+RND_DIG_BITS-1:0] rnd_trunc_e6 = rnd_h_pad_e6[{
     1'b0, rnd_rsh_e6
   }+:RDQ_COEF_W+RND_DIG_BITS];
@@ -388,14 +433,83 @@ module rdq_rnd (
   // ---------------------------------------------------------------------------
   // Exponents
   // ---------------------------------------------------------------------------
-  // Decimal q of the coefficient, binary biased exponent of the frame top
+  // Decimal q of the coefficient, binary biased exponent of the frame top.
+  // The rounded exponent is base + alt + carry, with alt known late in E6
+  // and the carry in E7. The three sums are formed and checked against the
+  // limits here, and alt and the carry only pick among them.
   wire [RDQ_EXP_W-1:0] rnd_lpos_ext_e6 = {{(RDQ_EXP_W - RND_POS_W) {1'b0}}, add_rpos_e6};
   wire [RDQ_EXP_W-1:0] rnd_ncnt_ext_e6 = {{(RDQ_EXP_W - RND_CNT_W) {1'b0}}, add_ncnt_e6};
-  wire [RDQ_EXP_W-1:0] rnd_alt_ext_e6 = {{(RDQ_EXP_W - 1) {1'b0}}, rnd_alt_e6};
   wire [RDQ_EXP_W-1:0] rnd_base_e6 = add_exp_e6 + rnd_lpos_ext_e6 +
       (rnd_dec_e6 ? {RDQ_EXP_W{1'b0}} : RND_B128_TOFF);
-  wire [RDQ_EXP_W-1:0] rnd_exp_r_e6 = rnd_base_e6 + rnd_alt_ext_e6;
   wire [RDQ_EXP_W-1:0] rnd_exp_n_e6 = rnd_base_e6 - rnd_ncnt_ext_e6;
+
+  wire [RDQ_EXP_W-1:0] rnd_qmax_e6 = rnd_d128_e6 ? RND_D128_QMAX : RND_D64_QMAX;
+  wire [RDQ_EXP_W-1:0] rnd_qmin_e6 = rnd_d128_e6 ? RND_D128_QMIN : RND_D64_QMIN;
+  wire [RDQ_EXP_W-1:0] rnd_bias_e6 = rnd_d128_e6 ? RND_D128_BIAS : RND_D64_BIAS;
+  wire signed [RDQ_EXP_W-1:0] rnd_qmax_s_e6 = rnd_qmax_e6;
+  wire signed [RDQ_EXP_W-1:0] rnd_qmin_s_e6 = rnd_qmin_e6;
+
+  // Exact zero: the preferred exponent, clamped and biased
+  wire signed [RDQ_EXP_W-1:0] rnd_pref_s_e6 = add_pref_e6;
+  wire [RDQ_EXP_W-1:0] rnd_pref_clamp_e6 = (rnd_pref_s_e6 > rnd_qmax_s_e6) ? rnd_qmax_e6 :
+      (rnd_pref_s_e6 < rnd_qmin_s_e6) ? rnd_qmin_e6 : add_pref_e6;
+  wire [RDQ_EXP_W-1:0] rnd_pref_q_e6 = rnd_pref_clamp_e6 + rnd_bias_e6;
+
+  // Candidates base + 0, 1 and 2
+  localparam integer RND_EXP_CANDS = 3;
+
+  wire [RND_EXP_CANDS*RDQ_EXP_W-1:0] rnd_cand_exp_e6;
+  wire [RND_EXP_CANDS-1:0] rnd_cand_high_e6;
+  wire [RND_EXP_CANDS-1:0] rnd_cand_fold_hz_e6;
+  wire [RND_EXP_CANDS*RND_CNT_W-1:0] rnd_cand_fold_lo_e6;
+  wire [2*RDQ_EXP_W-1:0] rnd_cand_qz_e6;
+  wire [RND_EXP_CANDS*RDQ_EXP_W-1:0] rnd_cand_qnz_e6;
+  wire [RND_EXP_CANDS-1:0] rnd_cand_bof_e6;
+
+  genvar cand;
+  generate
+    for (cand = 0; cand < RND_EXP_CANDS; cand = cand + 1) begin : g_cand
+      localparam integer BIN_OFF_VALUE = RND_B128_TOFF_VALUE + cand;
+      localparam [RDQ_EXP_W-1:0] DEC_OFF = cand;
+      localparam [RDQ_EXP_W-1:0] BIN_OFF = BIN_OFF_VALUE[RDQ_EXP_W-1:0];
+
+      wire [RDQ_EXP_W-1:0] exp = add_exp_e6 + rnd_lpos_ext_e6 + (rnd_dec_e6 ? DEC_OFF : BIN_OFF);
+      wire signed [RDQ_EXP_W-1:0] exp_s = exp;
+      wire high = exp_s > rnd_qmax_s_e6;
+      wire [RDQ_EXP_W-1:0] fold = exp - rnd_qmax_e6;
+
+      assign rnd_cand_exp_e6[cand*RDQ_EXP_W+:RDQ_EXP_W] = exp;
+      assign rnd_cand_high_e6[cand] = high;
+      assign rnd_cand_fold_hz_e6[cand] = fold[RDQ_EXP_W-1:RND_CNT_W] == {(RDQ_EXP_W - RND_CNT_W) {1'b0}};
+      assign rnd_cand_fold_lo_e6[cand*RND_CNT_W+:RND_CNT_W] = fold[RND_CNT_W-1:0];
+      if (cand < 2) begin : g_zero
+        wire [RDQ_EXP_W-1:0] clamp = high ? rnd_qmax_e6 :
+            (exp_s < rnd_qmin_s_e6) ? rnd_qmin_e6 : exp;
+
+        assign rnd_cand_qz_e6[cand*RDQ_EXP_W+:RDQ_EXP_W] = clamp + rnd_bias_e6;
+      end
+      assign rnd_cand_qnz_e6[cand*RDQ_EXP_W+:RDQ_EXP_W] = (high ? rnd_qmax_e6 : exp) + rnd_bias_e6;
+      assign rnd_cand_bof_e6[cand] = exp_s > $signed(RND_B128_EMAX);
+    end
+  endgenerate
+
+  // Without (c0) and with (c1) a carry out of the increment in E7
+  wire [RDQ_EXP_W-1:0] rnd_exp_c0_e6 = rnd_alt_e6 ? rnd_cand_exp_e6[RDQ_EXP_W+:RDQ_EXP_W] :
+      rnd_cand_exp_e6[0+:RDQ_EXP_W];
+  wire [RDQ_EXP_W-1:0] rnd_exp_c1_e6 = rnd_alt_e6 ? rnd_cand_exp_e6[2*RDQ_EXP_W+:RDQ_EXP_W] :
+      rnd_cand_exp_e6[RDQ_EXP_W+:RDQ_EXP_W];
+  wire [1:0] rnd_high_e6 = rnd_alt_e6 ? rnd_cand_high_e6[2:1] : rnd_cand_high_e6[1:0];
+  wire [1:0] rnd_fold_hz_e6 = rnd_alt_e6 ? rnd_cand_fold_hz_e6[2:1] : rnd_cand_fold_hz_e6[1:0];
+  wire [2*RND_CNT_W-1:0] rnd_fold_lo_e6 = rnd_alt_e6 ?
+      rnd_cand_fold_lo_e6[RND_CNT_W+:2*RND_CNT_W] : rnd_cand_fold_lo_e6[0+:2*RND_CNT_W];
+  wire [2*RDQ_EXP_W-1:0] rnd_qnz_e6 = rnd_alt_e6 ? rnd_cand_qnz_e6[RDQ_EXP_W+:2*RDQ_EXP_W] :
+      rnd_cand_qnz_e6[0+:2*RDQ_EXP_W];
+  wire [1:0] rnd_bof_e6 = rnd_alt_e6 ? rnd_cand_bof_e6[2:1] : rnd_cand_bof_e6[1:0];
+
+  // A zero result never carries, so its exponent needs no c1 copy. An exact
+  // zero takes the preferred exponent instead.
+  wire [RDQ_EXP_W-1:0] rnd_qz_e6 = rnd_alt_e6 ? rnd_cand_qz_e6[RDQ_EXP_W+:RDQ_EXP_W] :
+      rnd_cand_qz_e6[0+:RDQ_EXP_W];
 
   // ---------------------------------------------------------------------------
   // Normalizer path
@@ -411,10 +525,19 @@ module rdq_rnd (
   reg [RDQ_COEF_W-1:0] rnd_t_e7;
   reg [RDQ_BSIG_W-1:0] rnd_tn_e7;
   reg rnd_next_e7;
-  reg [RDQ_EXP_W-1:0] rnd_exp_r_e7;
+  reg [RDQ_EXP_W-1:0] rnd_exp_c0_e7;
+  reg [RDQ_EXP_W-1:0] rnd_exp_c1_e7;
+  reg [1:0] rnd_high_e7;
+  reg [1:0] rnd_fold_hz_e7;
+  reg [2*RND_CNT_W-1:0] rnd_fold_lo_e7;
+  reg [2*RDQ_EXP_W-1:0] rnd_qnz_e7;
+  reg [RDQ_EXP_W-1:0] rnd_qz_e7;
+  reg [1:0] rnd_bof_e7;
+  reg [RDQ_EXP_W-1:0] rnd_pref_q_e7;
   reg [RDQ_EXP_W-1:0] rnd_exp_n_e7;
-  reg [RDQ_EXP_W-1:0] rnd_pref_e7;
   reg [RDQ_COEF_W-1:0] rnd_spec_pay_e7;
+  reg rnd_dec_e7;
+  reg rnd_d128_e7;
   reg rnd_inc_e7;
   reg rnd_clr_e7;
   reg rnd_inexact_e7;
@@ -433,14 +556,24 @@ module rdq_rnd (
     rnd_t_e7        <= rnd_t_e6;
     rnd_tn_e7       <= rnd_norm_e6[RND_BIN_TOP:RND_BIN_LOW];
     rnd_next_e7     <= rnd_norm_e6[RND_BIN_LOW-1];
-    rnd_exp_r_e7    <= rnd_exp_r_e6;
+    rnd_exp_c0_e7   <= rnd_exp_c0_e6;
+    rnd_exp_c1_e7   <= rnd_exp_c1_e6;
+    rnd_high_e7     <= rnd_high_e6;
+    rnd_fold_hz_e7  <= rnd_fold_hz_e6;
+    rnd_fold_lo_e7  <= rnd_fold_lo_e6;
+    rnd_qnz_e7      <= rnd_qnz_e6;
+    rnd_qz_e7       <= rnd_qz_e6;
+    rnd_bof_e7      <= rnd_bof_e6;
+    rnd_pref_q_e7   <= rnd_pref_q_e6;
     rnd_exp_n_e7    <= rnd_exp_n_e6;
-    rnd_pref_e7     <= add_pref_e6;
     rnd_spec_pay_e7 <= add_spec_pay_e6;
   end
 
+  // The format flags reset to those of the reset format (decimal32)
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rnd_dec_e7        <= 1'b0;
+      rnd_d128_e7       <= 1'b0;
       rnd_inc_e7        <= 1'b0;
       rnd_clr_e7        <= 1'b0;
       rnd_inexact_e7    <= 1'b0;
@@ -455,6 +588,8 @@ module rdq_rnd (
       rnd_spec_sign_e7  <= 1'b0;
       rnd_spec_flags_e7 <= {RDQ_FLAG_W{1'b0}};
     end else begin
+      rnd_dec_e7        <= rnd_dec_e6;
+      rnd_d128_e7       <= rnd_d128_e6;
       rnd_inc_e7        <= rnd_inc_e6;
       rnd_clr_e7        <= rnd_clr_e6;
       rnd_inexact_e7    <= rnd_inexact_e6;
@@ -474,8 +609,11 @@ module rdq_rnd (
   // ===========================================================================
   // E7
   // ===========================================================================
-  wire rnd_dec_e7 = (iss_format_e7 == RDQ_FMT_D64) | (iss_format_e7 == RDQ_FMT_D128);
-  wire rnd_d128_e7 = iss_format_e7 == RDQ_FMT_D128;
+
+  // The datapath uses the format flags registered above, which equal a
+  // decode of iss_format_e7 and spare its fanout. The result select is
+  // early enough to decode the port.
+  wire rnd_out_dec_e7 = (iss_format_e7 == RDQ_FMT_D64) | (iss_format_e7 == RDQ_FMT_D128);
 
   // ---------------------------------------------------------------------------
   // Increment
@@ -506,7 +644,6 @@ module rdq_rnd (
        {{(RDQ_DIG34 - RDQ_DIG16) * 4{1'b0}}, 4'd1, {(RDQ_DIG16 - 1) * 4{1'b0}}}) :
       {{(RDQ_COEF_W - RDQ_BSIG_W) {1'b0}}, 1'b1, {(RDQ_BSIG_W - 1) {1'b0}}};
   wire [RDQ_COEF_W-1:0] rnd_coef_r_e7 = rnd_rcarry_e7 ? rnd_one_top_e7 : rnd_r_e7;
-  wire [RDQ_EXP_W-1:0] rnd_exp_rc_e7 = rnd_exp_r_e7 + {{(RDQ_EXP_W - 1) {1'b0}}, rnd_rcarry_e7};
 
   // ---------------------------------------------------------------------------
   // Overflow value by attribute
@@ -520,44 +657,44 @@ module rdq_rnd (
   // ---------------------------------------------------------------------------
   // Decimal result
   // ---------------------------------------------------------------------------
-  wire [RDQ_EXP_W-1:0] rnd_qmax_e7 = rnd_d128_e7 ? RND_D128_QMAX : RND_D64_QMAX;
-  wire [RDQ_EXP_W-1:0] rnd_qmin_e7 = rnd_d128_e7 ? RND_D128_QMIN : RND_D64_QMIN;
-  wire [RDQ_EXP_W-1:0] rnd_bias_e7 = rnd_d128_e7 ? RND_D128_BIAS : RND_D64_BIAS;
+  wire [RDQ_EXP_W-1:0] rnd_qmax_b_e7 = rnd_d128_e7 ? RND_D128_QMAX_B : RND_D64_QMAX_B;
 
+  // The count runs on the incremented sum beside the carry select. After a
+  // carry the coefficient is 10^(P-1), which leaves no room.
   wire [RND_CNT_W-1:0] rnd_lzc34_e7;
   wire rnd_lzc_zero_e7;
-  wire rnd_zero_r_e7 = rnd_lzc_zero_e7;
-  wire rnd_exact_zero_e7 = rnd_zero_r_e7 & ~rnd_inexact_e7;
 
   rdq_lzc_dig #(
       .DIGITS (RDQ_DIG34),
       .COUNT_W(RND_CNT_W)
   ) u_lzc_dig (
-      .digits(rnd_coef_r_e7),
+      .digits(rnd_r_e7),
       .count (rnd_lzc34_e7),
       .zero  (rnd_lzc_zero_e7)
   );
 
+  wire rnd_zero_r_e7 = ~rnd_rcarry_e7 & rnd_lzc_zero_e7;
+  wire rnd_exact_zero_e7 = rnd_zero_r_e7 & ~rnd_inexact_e7;
+
   // Fold-down: pad with zeros to bring q down to qmax when the coefficient
   // still fits in P digits, else overflow.
   wire [RND_CNT_W-1:0] rnd_room_e7 = rnd_lzc34_e7 - (rnd_d128_e7 ? {RND_CNT_W{1'b0}} : RND_D64_GAP);
-  wire signed [RDQ_EXP_W-1:0] rnd_qs_e7 = rnd_exp_rc_e7;
-  wire signed [RDQ_EXP_W-1:0] rnd_qmax_s_e7 = rnd_qmax_e7;
-  wire signed [RDQ_EXP_W-1:0] rnd_qmin_s_e7 = rnd_qmin_e7;
-  wire rnd_dec_high_e7 = rnd_qs_e7 > rnd_qmax_s_e7;
-  wire [RDQ_EXP_W-1:0] rnd_fold_e7 = rnd_exp_rc_e7 - rnd_qmax_e7;
-  wire rnd_fold_ok_e7 = rnd_fold_e7 <= {{(RDQ_EXP_W - RND_CNT_W) {1'b0}}, rnd_room_e7};
-  wire [RND_SHAMT_W-1:0] rnd_fold_sh_e7 = {rnd_fold_e7[RND_SHAMT_W-3:0], 2'b00};
-  wire [RDQ_COEF_W-1:0] rnd_coef_fold_e7 = rnd_coef_r_e7 << rnd_fold_sh_e7;
+  wire [RND_CNT_W-1:0] rnd_fold_lo_c0_e7 = rnd_fold_lo_e7[0+:RND_CNT_W];
+  wire [RND_CNT_W-1:0] rnd_fold_lo_c1_e7 = rnd_fold_lo_e7[RND_CNT_W+:RND_CNT_W];
+  wire rnd_fold_ok_c0_e7 = rnd_fold_hz_e7[0] & (rnd_fold_lo_c0_e7 <= rnd_room_e7);
+  wire rnd_fold_ok_c1_e7 = rnd_fold_hz_e7[1] & (rnd_fold_lo_c1_e7 == {RND_CNT_W{1'b0}});
+  wire rnd_fold_ok_e7 = rnd_rcarry_e7 ? rnd_fold_ok_c1_e7 : rnd_fold_ok_c0_e7;
+  wire rnd_dec_high_e7 = rnd_rcarry_e7 ? rnd_high_e7[1] : rnd_high_e7[0];
+
+  wire [RND_SHAMT_W-1:0] rnd_fold_sh_c0_e7 = {rnd_fold_lo_c0_e7[RND_SHAMT_W-3:0], 2'b00};
+  wire [RND_SHAMT_W-1:0] rnd_fold_sh_c1_e7 = {rnd_fold_lo_c1_e7[RND_SHAMT_W-3:0], 2'b00};
+  wire [RDQ_COEF_W-1:0] rnd_coef_fold_e7 = rnd_rcarry_e7 ? rnd_one_top_e7 << rnd_fold_sh_c1_e7 :
+      rnd_r_e7 << rnd_fold_sh_c0_e7;
   wire rnd_dec_of_e7 = ~rnd_zero_r_e7 & rnd_dec_high_e7 & ~rnd_fold_ok_e7;
 
-  // A zero takes the preferred exponent (exact) or the rounded one, clamped
-  wire signed [RDQ_EXP_W-1:0] rnd_zq_e7 = rnd_exact_zero_e7 ? rnd_pref_e7 : rnd_exp_rc_e7;
-  wire [RDQ_EXP_W-1:0] rnd_zq_clamp_e7 = (rnd_zq_e7 > rnd_qmax_s_e7) ? rnd_qmax_e7 :
-      (rnd_zq_e7 < rnd_qmin_s_e7) ? rnd_qmin_e7 : rnd_zq_e7;
-
-  wire [RDQ_EXP_W-1:0] rnd_dec_q_e7 = rnd_zero_r_e7 ? rnd_zq_clamp_e7 :
-      (rnd_dec_high_e7 ? rnd_qmax_e7 : rnd_exp_rc_e7);
+  wire [RDQ_EXP_W-1:0] rnd_zero_exp_e7 = rnd_inexact_e7 ? rnd_qz_e7 : rnd_pref_q_e7;
+  wire [RDQ_EXP_W-1:0] rnd_dec_exp_e7 = rnd_zero_r_e7 ? rnd_zero_exp_e7 :
+      (rnd_rcarry_e7 ? rnd_qnz_e7[RDQ_EXP_W+:RDQ_EXP_W] : rnd_qnz_e7[0+:RDQ_EXP_W]);
   wire [RDQ_COEF_W-1:0] rnd_dec_coef_e7 = (rnd_dec_high_e7 & ~rnd_zero_r_e7) ? rnd_coef_fold_e7 :
       rnd_coef_r_e7;
   wire [RDQ_COEF_W-1:0] rnd_dec_max_e7 = rnd_d128_e7 ? {RDQ_DIG34{4'd9}} :
@@ -566,10 +703,11 @@ module rdq_rnd (
   // ---------------------------------------------------------------------------
   // Binary result
   // ---------------------------------------------------------------------------
-  wire signed [RDQ_EXP_W-1:0] rnd_bexp_s_e7 = rnd_exp_rc_e7;
-  wire rnd_bin_of_e7 = ~rnd_use_norm_e7 & ~rnd_zero_r_e7 & (rnd_bexp_s_e7 > $signed(RND_B128_EMAX));
+  wire rnd_bin_high_e7 = rnd_rcarry_e7 ? rnd_bof_e7[1] : rnd_bof_e7[0];
+  wire rnd_bin_of_e7 = ~rnd_use_norm_e7 & ~rnd_zero_r_e7 & rnd_bin_high_e7;
   wire rnd_bin_sub_e7 = ~rnd_coef_r_e7[RDQ_BSIG_W-1];
-  wire [RDQ_EXP_W-1:0] rnd_bin_field_e7 = rnd_bin_sub_e7 ? {RDQ_EXP_W{1'b0}} : rnd_exp_rc_e7;
+  wire [RDQ_EXP_W-1:0] rnd_bin_field_e7 = rnd_bin_sub_e7 ? {RDQ_EXP_W{1'b0}} :
+      (rnd_rcarry_e7 ? rnd_exp_c1_e7 : rnd_exp_c0_e7);
 
   // Normalizer: one more bit when the anticipated count was one short
   wire rnd_norm_fix_e7 = ~rnd_tn_e7[RDQ_BSIG_W-1] & ~rnd_nlim_e7;
@@ -602,20 +740,20 @@ module rdq_rnd (
       rnd_sign_e7_out  = rnd_spec_sign_e7;
       rnd_class_e7_out = rnd_spec_class_e7;
       rnd_coef_e7_out  = rnd_spec_pay_e7;
-      rnd_exp_e7_out   = rnd_dec_e7 ? {RDQ_EXP_W{1'b0}} : RND_B128_INF;
+      rnd_exp_e7_out   = rnd_out_dec_e7 ? {RDQ_EXP_W{1'b0}} : RND_B128_INF;
       rnd_flags_e7_out = rnd_spec_flags_e7;
-    end else if (rnd_dec_e7) begin
+    end else if (rnd_out_dec_e7) begin
       rnd_flags_e7_out[RDQ_FLAG_NX] = rnd_inexact_e7 | rnd_dec_of_e7;
       rnd_flags_e7_out[RDQ_FLAG_UF] = rnd_tiny_cand_e7 & rnd_inexact_e7;
       rnd_flags_e7_out[RDQ_FLAG_OF] = rnd_dec_of_e7;
       if (rnd_dec_of_e7) begin
         rnd_class_e7_out = rnd_of_inf_e7 ? RDQ_CL_INF : RDQ_CL_NORM;
         rnd_coef_e7_out  = rnd_of_inf_e7 ? {RDQ_COEF_W{1'b0}} : rnd_dec_max_e7;
-        rnd_exp_e7_out   = rnd_of_inf_e7 ? {RDQ_EXP_W{1'b0}} : rnd_qmax_e7 + rnd_bias_e7;
+        rnd_exp_e7_out   = rnd_of_inf_e7 ? {RDQ_EXP_W{1'b0}} : rnd_qmax_b_e7;
       end else begin
         rnd_class_e7_out = rnd_zero_r_e7 ? RDQ_CL_ZERO : RDQ_CL_NORM;
         rnd_coef_e7_out  = rnd_dec_coef_e7;
-        rnd_exp_e7_out   = rnd_dec_q_e7 + rnd_bias_e7;
+        rnd_exp_e7_out   = rnd_dec_exp_e7;
         if (rnd_exact_zero_e7) rnd_sign_e7_out = rnd_zero_sign_e7;
       end
     end else if (rnd_use_norm_e7) begin
