@@ -160,6 +160,8 @@ test-top:
 	@$(if $(TOP_TESTS),,echo "no top-level test module (dv/tb/test_*.py) found"; exit 1)
 	@status=0; $(call run_and_check,$(TOP_RESULTS)); exit $$status
 
+include dv/coverage.mk
+
 # ----------------------------------------------------------------------------
 # All tests
 # ----------------------------------------------------------------------------

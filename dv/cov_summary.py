@@ -1,0 +1,168 @@
+#!/usr/bin/env python3
+# ============================================================================
+# cov_summary.py : line and branch figures per RTL file
+# ============================================================================
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+TARGET = 90.0
+
+
+# ----------------------------------------------------------------------------
+# RTL files
+# ----------------------------------------------------------------------------
+def read_list(path):
+    files = []
+    for line in Path(path).read_text().splitlines():
+        text = line.strip()
+        if text and not text.startswith(("//", "+", "-")):
+            files.append(text)
+    return files
+
+
+# ----------------------------------------------------------------------------
+# Coverage data
+# ----------------------------------------------------------------------------
+# A point of a .dat file is one line: C '<key>' <count>. The key holds fields
+# as \x01 name \x02 value. Instances of one module are folded together, so a
+# line or branch arm counts once per file. A line is reached when any point on
+# it (field l) or spanning it (field S) was reached, as in the annotated
+# report, so the condition line of an if is reached by either arm. A branch arm
+# (if, else, case item, either arm of ?:) is one branch point, told apart by
+# line, column and kind.
+POINT = re.compile(r"^C '([^']*)' (\d+)$")
+
+
+def read_dat(path):
+    lines, arms = {}, {}
+    for number, text in enumerate(Path(path).read_text().splitlines(), 1):
+        if not text.strip() or text.startswith("#"):
+            continue
+        match = POINT.match(text)
+        if not match:
+            sys.exit(f"{path}:{number}: unexpected line '{text[:60]}'")
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:])
+        count = int(match.group(2))
+        name, kind = fields.get("f"), fields.get("t")
+        if not name or kind not in ("line", "branch"):
+            continue
+
+        file_lines = lines.setdefault(name, {})
+        spanned = {int(fields["l"])}
+        for span in filter(None, fields.get("S", "").split(",")):
+            first, _, last = span.partition("-")
+            spanned.update(range(int(first), int(last or first) + 1))
+        for line in spanned:
+            file_lines[line] = max(file_lines.get(line, 0), count)
+
+        if kind == "branch":
+            place = (int(fields["l"]), int(fields.get("n", 0)), fields.get("o", ""))
+            file_arms = arms.setdefault(name, {})
+            file_arms[place] = file_arms.get(place, 0) + count
+    return lines, arms
+
+
+def figures(points):
+    hit = sum(1 for count in points.values() if count > 0)
+    return hit, len(points)
+
+
+def ranges(numbers):
+    spans = []
+    for number in sorted(numbers):
+        if spans and number == spans[-1][1] + 1:
+            spans[-1][1] = number
+        else:
+            spans.append([number, number])
+    return ", ".join(f"{a}" if a == b else f"{a}-{b}" for a, b in spans)
+
+
+# ----------------------------------------------------------------------------
+# Report
+# ----------------------------------------------------------------------------
+def percent(hit, total):
+    return f"{100.0 * hit / total:6.1f}%" if total else "     - "
+
+
+def verdict(line_figure, branch_figure):
+    measured = [hit / total for hit, total in (line_figure, branch_figure) if total]
+    if not measured:
+        return "no points"
+    return "meets 90%" if min(measured) * 100.0 >= TARGET else "below 90%"
+
+
+def report(label, dat, rtl):
+    lines, branches = read_dat(dat)
+
+    missing = [name for name in lines if name not in rtl]
+    out = [f"{label}: {dat}", "",
+           f"{'File':<24} {'Lines':>15} {'Branches':>15}  Verdict",
+           f"{'-' * 24} {'-' * 15} {'-' * 15}  {'-' * 10}"]
+    holes = [f"{label}: lines and branch arms never reached", ""]
+    totals = [0, 0, 0, 0]
+    for name in rtl:
+        line_figure = figures(lines.get(name, {}))
+        branch_figure = figures(branches.get(name, {}))
+        totals = [a + b for a, b in zip(totals, line_figure + branch_figure)]
+        out.append(f"{Path(name).name:<24} "
+                   f"{line_figure[0]:4}/{line_figure[1]:<4}{percent(*line_figure)} "
+                   f"{branch_figure[0]:4}/{branch_figure[1]:<4}{percent(*branch_figure)}  "
+                   f"{verdict(line_figure, branch_figure)}")
+
+        dead_lines = [line for line, count in lines.get(name, {}).items() if count == 0]
+        dead_arms = sorted((line, arm) for (line, _, arm), count
+                           in branches.get(name, {}).items() if count == 0)
+        if dead_lines or dead_arms:
+            holes.append(f"{name}")
+            if dead_lines:
+                holes.append(f"  lines    {ranges(dead_lines)}")
+            if dead_arms:
+                holes.append("  branches " + ", ".join(f"{line} {arm}"
+                                                       for line, arm in dead_arms))
+    out.append(f"{'-' * 24} {'-' * 15} {'-' * 15}  {'-' * 10}")
+    out.append(f"{'All RTL':<24} "
+               f"{totals[0]:4}/{totals[1]:<4}{percent(totals[0], totals[1])} "
+               f"{totals[2]:4}/{totals[3]:<4}{percent(totals[2], totals[3])}  "
+               f"{verdict(totals[:2], totals[2:])}")
+    if missing:
+        out.append("")
+        out.append("Left out of the figures, not shipped RTL: " + ", ".join(sorted(missing)))
+    return out, holes
+
+
+# ----------------------------------------------------------------------------
+# Command line
+# ----------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--rtl-list", required=True, type=Path)
+    parser.add_argument("--out", required=True, type=Path)
+    parser.add_argument("data", nargs="+", help="LABEL=FILE.dat")
+    args = parser.parse_args()
+
+    rtl = read_list(args.rtl_list)
+    if not rtl:
+        sys.exit(f"{args.rtl_list} names no RTL file")
+    args.out.mkdir(parents=True, exist_ok=True)
+
+    summary = [f"Line and branch coverage of the files in {args.rtl_list}, "
+               f"target {TARGET:.0f}% of each", ""]
+    holes = []
+    for item in args.data:
+        label, _, dat = item.partition("=")
+        if not Path(dat).is_file():
+            sys.exit(f"{dat} is missing, so the coverage summary cannot be written")
+        table, gaps = report(label, Path(dat), rtl)
+        summary += table + [""]
+        holes += gaps + [""]
+
+    (args.out / "summary.txt").write_text("\n".join(summary))
+    (args.out / "holes.txt").write_text("\n".join(holes))
+    print("\n".join(summary))
+
+
+if __name__ == "__main__":
+    main()

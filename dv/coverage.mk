@@ -1,0 +1,116 @@
+# ============================================================================
+# coverage.mk : line and branch coverage of the RTL under Verilator
+# ============================================================================
+# Included by the top-level Makefile after its design settings and unit rules.
+
+# ----------------------------------------------------------------------------
+# Settings
+# ----------------------------------------------------------------------------
+COV_BUILD    ?= $(or $(BUILD),build)/cov
+COV_REPORT   ?= $(or $(BUILD),build)/coverage
+COV_SEED     ?= 1
+COV_TIMEOUT  ?= 900
+COV_PYTHON   ?= $(or $(PYTHON),python3)
+COV_CHECK    ?= $(COV_PYTHON) dv/check_results.py
+COV_TOP      ?= $(or $(TOP),rdq_top)
+COV_TOP_LIST ?= $(or $(TOP_LIST),rtl/rdq_top.f)
+COV_CHK_LIST ?= $(or $(CHK_LIST),rtl/rdq_chk.f)
+COV_INCLUDE  ?= $(or $(INCLUDE),rtl/include)
+COV_PARALLEL ?= $(if $(filter -j%,$(MAKEFLAGS)),,-j$(or $(JOBS),2))
+
+# Toggle coverage is left off because the figure is lines and branches.
+# Unknown values start random, as the four-state runs start from X.
+COV_FLAGS    := --coverage-line --assert --x-assign unique --x-initial unique \
+                -I$(COV_INCLUDE) dv/coverage.vlt
+COV_MAKEFILE := $(firstword $(MAKEFILE_LIST))
+COV_RUN      := timeout --kill-after=30 $(COV_TIMEOUT) $(COV_PYTHON) dv/cov_run.py
+
+cov_rtl_of   = $(filter-out +% -%,$(shell grep -v '^//' $(1)))
+COV_TOP_SRCS := $(call cov_rtl_of,$(COV_TOP_LIST)) $(call cov_rtl_of,$(COV_CHK_LIST)) \
+                $(wildcard $(COV_INCLUDE)/*.vh)
+COV_DEPS     := dv/coverage.mk dv/coverage.vlt dv/cov_run.py
+
+# ----------------------------------------------------------------------------
+# Top-level build and tests
+# ----------------------------------------------------------------------------
+COV_TOP_TESTS   := $(patsubst dv/tb/%.py,%,$(wildcard dv/tb/test_*.py))
+COV_TOP_RESULTS := $(foreach test,$(COV_TOP_TESTS),$(COV_BUILD)/top/$(test)/results.xml)
+
+$(COV_BUILD)/top/obj/build.done: $(COV_TOP_LIST) $(COV_CHK_LIST) $(COV_TOP_SRCS) $(COV_DEPS)
+	@rm -f $@
+	mkdir -p $(@D)
+	$(COV_PYTHON) dv/cov_run.py build --toplevel $(COV_TOP) --build-dir $(@D) -- \
+	    $(COV_FLAGS) -f $(COV_TOP_LIST) -f $(COV_CHK_LIST) \
+	    || { tail -n 25 $(@D)/build.log; exit 1; }
+	touch $@
+
+$(COV_BUILD)/top/%/results.xml: $(COV_BUILD)/top/obj/build.done FORCE
+	$(COV_RUN) test --toplevel $(COV_TOP) --build-dir $(COV_BUILD)/top/obj \
+	    --run-dir $(@D) --test-dir dv/tb --module $* --seed $(COV_SEED)
+
+# ----------------------------------------------------------------------------
+# Unit builds and tests
+# ----------------------------------------------------------------------------
+# A unit whose top is the design top with the shipped and checker lists runs
+# on the top-level build.
+cov_same_top = $(and $(filter $(COV_TOP),$($(1)_TOP)),\
+               $(filter -f $(COV_TOP_LIST) -f $(COV_CHK_LIST),$($(1)_SRCS)),\
+               $(if $(filter-out -f $(COV_TOP_LIST) -f $(COV_CHK_LIST),$($(1)_SRCS)),,yes))
+
+define cov_unit_rules
+cov_$(1)_obj     := $$(if $$(call cov_same_top,$(1)),$(COV_BUILD)/top/obj,$(COV_BUILD)/units/$(1)/obj)
+cov_$(1)_results := $$(foreach test,$$(notdir $$($(1)_RESULTS:/results.xml=)),\
+                    $(COV_BUILD)/units/$(1)/$$(test)/results.xml)
+
+$(COV_BUILD)/units/$(1)/obj/build.done: $$(filter-out -f,$$($(1)_SRCS)) \
+        $$(wildcard $(COV_INCLUDE)/*.vh) $(COV_DEPS)
+	@rm -f $$@
+	mkdir -p $$(@D)
+	$(COV_PYTHON) dv/cov_run.py build --toplevel $$($(1)_TOP) --build-dir $$(@D) -- \
+	    $(COV_FLAGS) $$($(1)_SRCS) || { tail -n 25 $$(@D)/build.log; exit 1; }
+	touch $$@
+
+$(COV_BUILD)/units/$(1)/%/results.xml: $$(cov_$(1)_obj)/build.done FORCE
+	$(COV_RUN) test --toplevel $$($(1)_TOP) --build-dir $$(cov_$(1)_obj) \
+	    --run-dir $$(@D) --test-dir dv/units/$(1) --module $$* --seed $(COV_SEED)
+endef
+$(foreach unit,$(UNITS),$(eval $(call cov_unit_rules,$(unit))))
+
+COV_UNIT_RESULTS := $(foreach unit,$(UNITS),$(cov_$(unit)_results))
+COV_RESULTS      := $(COV_TOP_RESULTS) $(COV_UNIT_RESULTS)
+
+# ----------------------------------------------------------------------------
+# Coverage target
+# ----------------------------------------------------------------------------
+# Every run and every test must pass and leave its coverage file. The report
+# is still written from the files that exist, so a failed run can be looked
+# at, and the target then fails.
+.PHONY: coverage
+
+coverage:
+	@$(call need_tools,verilator verilator_coverage)
+	@$(if $(COV_TOP_TESTS),,echo "no top-level test module (dv/tb/test_*.py) found"; exit 1)
+	@start=$$(date +%s); status=0; \
+	$(MAKE) -f $(COV_MAKEFILE) --no-print-directory -k $(COV_PARALLEL) $(COV_RESULTS) \
+	    || status=1; \
+	$(COV_CHECK) $(COV_RESULTS) || status=1; \
+	rm -rf $(COV_REPORT); mkdir -p $(COV_REPORT); \
+	top_dat=""; all_dat=""; \
+	for results in $(COV_RESULTS); do \
+	    dat=$$(dirname $$results)/coverage.dat; \
+	    if [ ! -s $$dat ]; then echo "$$dat is missing"; status=1; continue; fi; \
+	    all_dat="$$all_dat $$dat"; \
+	    case $$results in $(COV_BUILD)/top/*) top_dat="$$top_dat $$dat";; esac; \
+	done; \
+	if [ -n "$$top_dat" ] && [ -n "$$all_dat" ]; then \
+	    verilator_coverage --write $(COV_REPORT)/top.dat $$top_dat && \
+	    verilator_coverage --write $(COV_REPORT)/all.dat $$all_dat && \
+	    verilator_coverage --annotate $(COV_REPORT)/annotated --annotate-all --annotate-min 1 \
+	        $(COV_REPORT)/all.dat > $(COV_REPORT)/annotate.log && \
+	    $(COV_PYTHON) dv/cov_summary.py --rtl-list $(COV_TOP_LIST) --out $(COV_REPORT) \
+	        top=$(COV_REPORT)/top.dat all=$(COV_REPORT)/all.dat || status=1; \
+	else \
+	    echo "no coverage file to merge"; status=1; \
+	fi; \
+	echo "coverage: $$(( $$(date +%s) - start )) s, report in $(COV_REPORT)"; \
+	exit $$status
