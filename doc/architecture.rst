@@ -449,7 +449,8 @@ The outputs, registered at the end of E3, are listed below.
        qX - lshift - 2. Binary: expX - bias - 142.
    * - ``aln_pref_e4``
      - 16
-     - Signed, unbiased decimal preferred exponent min(qX, qY).
+     - Signed, unbiased preferred exponent min(qX, qY). For binary it
+       carries min(expX, expY) - bias, which the rounder does not use.
    * - ``aln_rsh_e4``
      - 8
      - right shift of Y, saturated at 255, for the case split
@@ -514,12 +515,101 @@ ignored in that cycle.
      - as align
      - special result, as the align bundle
 
-10.6  Round, E7 to E8
+The adder places the rounding injection at a position l - 1 that it derives
+from the exponents, so a multiplier result must meet three conditions:
+``mul_carry_e4`` is zero at and below position l - 1, the product is treated
+as an effective addition, and its leading digit or bit lies no higher than
+l + P (decimal) or l + 113 (binary). A round position above the window is
+clamped and gives a wrong result with no flag, so the multiplier's window
+selection must keep l inside it.
+
+10.6  Adder to rounder, E5 to E6
+--------------------------------
+
+The compound adder hands the rounder three candidates and the facts needed to
+pick one. The round position l is the lower of the two possible positions:
+decimal l = 2 for an effective addition and l = 1 for a subtraction with Y
+shifted, binary l = 30 for an addition and 29 for a subtraction. It is raised
+to the preferred position or to the subnormal position when either is higher.
+Decimal128 has no spare window digit above its coefficient, so a carry out of
+position 35 becomes a 37th digit that the rounder takes from ``add_cout_e6``
+or ``add_cout1_e6``. The bundle, registered at the end of E5, is listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 7 67
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``add_h0_e6``
+     - 144
+     - X' + Y*, where X' is X with the injection constant in its zero low
+       digits and Y* is Y with +6 per digit, or ~Y for a subtraction
+   * - ``add_h1_e6``
+     - 144
+     - H0 + 1 at position 0
+   * - ``add_hc_e6``
+     - 144
+     - complement of H0 (nines' or ones' complement), which is Y - X when
+       the subtraction had no end-around carry
+   * - ``add_cout_e6``
+     - 1
+     - carry out of H0: the end-around carry of a subtraction, or the 37th
+       digit of a decimal addition
+   * - ``add_cout1_e6``
+     - 1
+     - carry out of H1
+   * - ``add_cin_e6``
+     - 1
+     - pick H1 rather than H0 when HC is not selected
+   * - ``add_mode_e6``
+     - 2
+     - injection kind: 0 none or toward zero, 1 half a unit (RNE, RNA),
+       2 away from zero
+   * - ``add_cextra_e6``
+     - 1
+     - the candidate holds one unit beyond the exact value plus the constant
+       (sticky of the away modes)
+   * - ``add_sub_e6``
+     - 1
+     - effective subtraction
+   * - ``add_near_e6``
+     - 1
+     - binary subtraction with a shift of 0 or 1, the normalizer side of the
+       case split
+   * - ``add_rpos_e6``
+     - 8
+     - round position l, the injection having been placed at l - 1
+   * - ``add_lmin_e6``
+     - 1
+     - l is the subnormal position, so tininess applies
+   * - ``add_nsh_e6``
+     - 8
+     - near-path left shift from the leading-zero anticipator, limited by
+       the exponent
+   * - ``add_ncnt_e6``
+     - 8
+     - normalize count used for the exponent
+   * - ``add_nlim_e6``
+     - 1
+     - the shift met the exponent limit, or the indicator was zero, so no
+       one-position correction follows
+   * - ``add_sticky_e6``, ``add_sign_e6``
+     - 1
+     - sticky below position 0, and the sign of X or of the product
+   * - ``add_exp_e6``, ``add_pref_e6``
+     - 16
+     - exponent of window position 0 and preferred exponent
+   * - ``add_spec_e6`` and the other ``add_spec_*_e6``
+     - as align
+     - the special-result bundle, passed through unchanged
+
+10.7  Round, E7 to E8
 ---------------------
 
-``rdq_add`` (E4, E5) and ``rdq_rnd`` (E6, E7) have an internal contract of
-their own. The ``rdq_rnd`` outputs, registered at the end of E7, are listed
-below.
+The ``rdq_rnd`` outputs, registered at the end of E7, are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -549,7 +639,7 @@ below.
      - 5
      - IEEE flags
 
-10.7  Pack, E8
+10.8  Pack, E8
 --------------
 
 ``rdq_pak`` takes the ``rnd_*_e8`` bundle with ``iss_format_e8`` and
@@ -565,7 +655,7 @@ Signal             Width  Meaning
 ``pak_flags_e8``   5      flags
 =================  =====  ==================================================
 
-10.8  Register file
+10.9  Register file
 -------------------
 
 The register file ports of ``rdq_rf`` toward ``rdq_iss`` are listed below.
