@@ -251,12 +251,13 @@ module rdq_iss (
   wire [            RDQ_DATA_W-1:0] cb_read_data0;
   wire [            RDQ_DATA_W-1:0] cb_read_data1;
   wire [            RDQ_DATA_W-1:0] cb_read_data2;
-  wire [          RDQ_CB_IDX_W-1:0] cb_head;
-  wire                              cb_head_valid;
-  wire                              cb_head_done;
+  wire [          RDQ_CB_DEPTH-1:0] cb_head_onehot;
+  wire                              cb_head_ready;
+  wire                              cb_head_trap;
+  wire                              cb_head_ready_trap;
+  wire                              cb_head_ready_write;
   wire [             RDQ_TAG_W-1:0] cb_head_tag;
   wire [             RDQ_REG_W-1:0] cb_head_dst;
-  wire                              cb_head_write_reg;
   wire                              cb_head_host_result;
   wire                              cb_head_ill;
   wire                              cb_head_load_error;
@@ -452,24 +453,24 @@ module rdq_iss (
   // Scoreboard
   // --------------------------------------------------------------------------
   rdq_iss_sb u_sb (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .sb_set        (iss_fire_is && dec_write_reg),
-      .sb_set_reg    (iq_dst),
-      .sb_set_index  (cb_tail),
-      .sb_clear      (rf_wen0),
-      .sb_clear_reg  (cb_head_dst),
-      .sb_clear_index(cb_head),
-      .sb_flush      (iss_trap_take_cm),
-      .sb_query_reg0 (iss_reg0_is),
-      .sb_query_reg1 (iq_src1),
-      .sb_query_reg2 (iq_src2),
-      .sb_pending0   (sb_pending0),
-      .sb_pending1   (sb_pending1),
-      .sb_pending2   (sb_pending2),
-      .sb_producer0  (sb_producer0),
-      .sb_producer1  (sb_producer1),
-      .sb_producer2  (sb_producer2)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .sb_set       (iss_fire_is && dec_write_reg),
+      .sb_set_reg   (iq_dst),
+      .sb_set_index (cb_tail),
+      .sb_clear     (rf_wen0),
+      .sb_clear_reg (cb_head_dst),
+      .sb_clear_head(cb_head_onehot),
+      .sb_flush     (iss_trap_take_cm),
+      .sb_query_reg0(iss_reg0_is),
+      .sb_query_reg1(iq_src1),
+      .sb_query_reg2(iq_src2),
+      .sb_pending0  (sb_pending0),
+      .sb_pending1  (sb_pending1),
+      .sb_pending2  (sb_pending2),
+      .sb_producer0 (sb_producer0),
+      .sb_producer1 (sb_producer1),
+      .sb_producer2 (sb_producer2)
   );
 
   // --------------------------------------------------------------------------
@@ -586,12 +587,15 @@ module rdq_iss (
       .cb_read_data1       (cb_read_data1),
       .cb_read_data2       (cb_read_data2),
       .cb_commit           (iss_commit_cm),
-      .cb_head             (cb_head),
-      .cb_head_valid       (cb_head_valid),
-      .cb_head_done        (cb_head_done),
+      .cb_trap_enables     (cr_enables),
+      .cb_rdcr_hold        (div_early_busy),
+      .cb_head_onehot      (cb_head_onehot),
+      .cb_head_ready       (cb_head_ready),
+      .cb_head_trap        (cb_head_trap),
+      .cb_head_ready_trap  (cb_head_ready_trap),
+      .cb_head_ready_write (cb_head_ready_write),
       .cb_head_tag         (cb_head_tag),
       .cb_head_dst         (cb_head_dst),
-      .cb_head_write_reg   (cb_head_write_reg),
       .cb_head_host_result (cb_head_host_result),
       .cb_head_ill         (cb_head_ill),
       .cb_head_load_error  (cb_head_load_error),
@@ -605,10 +609,12 @@ module rdq_iss (
   // Commit and traps
   // --------------------------------------------------------------------------
   // A control register read waits at the head until no early-committed
-  // divide is left, so that the sticky flags it returns are complete.
-  assign iss_commit_cm = cb_head_valid && cb_head_done && !rq_full && !(cb_head_rdcr && div_early_busy);
+  // divide is left, so that the sticky flags it returns are complete. The
+  // completion buffer forms the head terms per entry before its one-hot
+  // select, so only the report queue space is added here.
+  assign iss_commit_cm = cb_head_ready && !rq_full;
   wire [RDQ_FLAG_W-1:0] iss_trap_flags_cm = cb_head_flags & cr_enables;
-  wire iss_trap_cm = cb_head_ill || cb_head_load_error || (|iss_trap_flags_cm);
+  wire iss_trap_cm = cb_head_trap;
   wire iss_retire_cm = iss_commit_cm && !iss_trap_cm;
   reg [RDQ_CAUSE_W-1:0] iss_cause_cm;
 
@@ -632,14 +638,14 @@ module rdq_iss (
     end
   end
 
-  assign iss_trap_take_cm = iss_commit_cm && iss_trap_cm;
+  assign iss_trap_take_cm = cb_head_ready_trap && !rq_full;
 
   // An illegal operation never enters the pipeline, so its entry holds no
   // flags of its own and reports none.
   wire [RDQ_FLAG_W-1:0] iss_report_flags_cm = cb_head_ill ? {RDQ_FLAG_W{1'b0}} : cb_head_flags;
 
   // Register write
-  assign rf_wen0   = iss_retire_cm && cb_head_write_reg;
+  assign rf_wen0   = cb_head_ready_write && !rq_full;
   assign rf_waddr0 = cb_head_dst;
   assign rf_wdata0 = cb_head_data;
 

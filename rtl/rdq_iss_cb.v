@@ -40,12 +40,15 @@ module rdq_iss_cb (
     cb_read_data1,
     cb_read_data2,
     cb_commit,
-    cb_head,
-    cb_head_valid,
-    cb_head_done,
+    cb_trap_enables,
+    cb_rdcr_hold,
+    cb_head_onehot,
+    cb_head_ready,
+    cb_head_trap,
+    cb_head_ready_trap,
+    cb_head_ready_write,
     cb_head_tag,
     cb_head_dst,
-    cb_head_write_reg,
     cb_head_host_result,
     cb_head_ill,
     cb_head_load_error,
@@ -108,12 +111,15 @@ module rdq_iss_cb (
 
   // Head entry and commit
   input wire cb_commit;
-  output wire [RDQ_CB_IDX_W-1:0] cb_head;
-  output wire cb_head_valid;
-  output wire cb_head_done;
+  input wire [RDQ_FLAG_W-1:0] cb_trap_enables;
+  input wire cb_rdcr_hold;
+  output wire [RDQ_CB_DEPTH-1:0] cb_head_onehot;
+  output wire cb_head_ready;
+  output wire cb_head_trap;
+  output wire cb_head_ready_trap;
+  output wire cb_head_ready_write;
   output wire [RDQ_TAG_W-1:0] cb_head_tag;
   output wire [RDQ_REG_W-1:0] cb_head_dst;
-  output wire cb_head_write_reg;
   output wire cb_head_host_result;
   output wire cb_head_ill;
   output wire cb_head_load_error;
@@ -125,25 +131,34 @@ module rdq_iss_cb (
   // --------------------------------------------------------------------------
   // Pointers
   // --------------------------------------------------------------------------
+  // The head is also kept one-hot, always equal to the decode of cb_head_q.
+  // The commit decision and the scoreboard clear select with it, so they do
+  // not wait for the 16:1 muxes of the binary head and its large fan-out.
+  localparam [RDQ_CB_DEPTH-1:0] CB_FIRST = {{(RDQ_CB_DEPTH - 1) {1'b0}}, 1'b1};
+
   reg [RDQ_CB_IDX_W-1:0] cb_head_q;
+  reg [RDQ_CB_DEPTH-1:0] cb_head_onehot_q;
   reg [RDQ_CB_IDX_W-1:0] cb_tail_q;
   reg [    CB_CNT_W-1:0] cb_count_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cb_head_q  <= {RDQ_CB_IDX_W{1'b0}};
-      cb_tail_q  <= {RDQ_CB_IDX_W{1'b0}};
-      cb_count_q <= {CB_CNT_W{1'b0}};
+      cb_head_q        <= {RDQ_CB_IDX_W{1'b0}};
+      cb_head_onehot_q <= CB_FIRST;
+      cb_tail_q        <= {RDQ_CB_IDX_W{1'b0}};
+      cb_count_q       <= {CB_CNT_W{1'b0}};
     end else if (cb_flush) begin
-      cb_head_q  <= {RDQ_CB_IDX_W{1'b0}};
-      cb_tail_q  <= {RDQ_CB_IDX_W{1'b0}};
-      cb_count_q <= {CB_CNT_W{1'b0}};
+      cb_head_q        <= {RDQ_CB_IDX_W{1'b0}};
+      cb_head_onehot_q <= CB_FIRST;
+      cb_tail_q        <= {RDQ_CB_IDX_W{1'b0}};
+      cb_count_q       <= {CB_CNT_W{1'b0}};
     end else begin
       if (cb_alloc) begin
         cb_tail_q <= cb_tail_q + 1'b1;
       end
       if (cb_commit) begin
-        cb_head_q <= cb_head_q + 1'b1;
+        cb_head_q        <= cb_head_q + 1'b1;
+        cb_head_onehot_q <= {cb_head_onehot_q[RDQ_CB_DEPTH-2:0], cb_head_onehot_q[RDQ_CB_DEPTH-1]};
       end
       if (cb_alloc && !cb_commit) begin
         cb_count_q <= cb_count_q + 1'b1;
@@ -153,10 +168,10 @@ module rdq_iss_cb (
     end
   end
 
-  assign cb_tail  = cb_tail_q;
-  assign cb_head  = cb_head_q;
-  assign cb_full  = (cb_count_q == RDQ_CB_DEPTH[CB_CNT_W-1:0]);
-  assign cb_empty = (cb_count_q == {CB_CNT_W{1'b0}});
+  assign cb_tail        = cb_tail_q;
+  assign cb_head_onehot = cb_head_onehot_q;
+  assign cb_full        = (cb_count_q == RDQ_CB_DEPTH[CB_CNT_W-1:0]);
+  assign cb_empty       = (cb_count_q == {CB_CNT_W{1'b0}});
 
   // --------------------------------------------------------------------------
   // Entries
@@ -191,7 +206,7 @@ module rdq_iss_cb (
       reg  [RDQ_FLAG_W-1:0] flags_q;
 
       wire                  alloc_hit = cb_alloc && (cb_tail_q == entry);
-      wire                  commit_hit = cb_commit && (cb_head_q == entry);
+      wire                  commit_hit = cb_commit && cb_head_onehot_q[entry];
       wire                  pipe_hit = cb_pipe_wb && (cb_pipe_index == entry) && valid_q;
       wire                  div_hit = div_wb_valid && (div_wb_index == entry) && valid_q;
       wire                  load_hit = ldq_wb_valid && (ldq_wb_index == entry) && valid_q;
@@ -279,23 +294,53 @@ module rdq_iss_cb (
   endgenerate
 
   // --------------------------------------------------------------------------
+  // Commit terms
+  // --------------------------------------------------------------------------
+  // Every entry forms its own terms, so the head select comes last.
+  wire [RDQ_CB_DEPTH-1:0] cb_ready_all = cb_valid & cb_done & ~(cb_rdcr_all & {RDQ_CB_DEPTH{cb_rdcr_hold}});
+  wire [RDQ_CB_DEPTH-1:0] cb_trap_all;
+
+  generate
+    for (entry = 0; entry < RDQ_CB_DEPTH; entry = entry + 1) begin : gen_trap
+      assign cb_trap_all[entry] = cb_ill_all[entry] || cb_load_error_all[entry] ||
+          (|(cb_flags_all[entry*RDQ_FLAG_W+:RDQ_FLAG_W] & cb_trap_enables));
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
   // Operand reads
   // --------------------------------------------------------------------------
-  assign cb_read_done0       = cb_done[cb_read_index0];
-  assign cb_read_done1       = cb_done[cb_read_index1];
-  assign cb_read_done2       = cb_done[cb_read_index2];
-  assign cb_read_data0       = cb_data_all[cb_read_index0*RDQ_DATA_W+:RDQ_DATA_W];
-  assign cb_read_data1       = cb_data_all[cb_read_index1*RDQ_DATA_W+:RDQ_DATA_W];
-  assign cb_read_data2       = cb_data_all[cb_read_index2*RDQ_DATA_W+:RDQ_DATA_W];
+  assign cb_read_done0 = cb_done[cb_read_index0];
+  assign cb_read_done1 = cb_done[cb_read_index1];
+  assign cb_read_done2 = cb_done[cb_read_index2];
+  assign cb_read_data0 = cb_data_all[cb_read_index0*RDQ_DATA_W+:RDQ_DATA_W];
+  assign cb_read_data1 = cb_data_all[cb_read_index1*RDQ_DATA_W+:RDQ_DATA_W];
+  assign cb_read_data2 = cb_data_all[cb_read_index2*RDQ_DATA_W+:RDQ_DATA_W];
 
   // --------------------------------------------------------------------------
   // Head
   // --------------------------------------------------------------------------
-  assign cb_head_valid       = cb_valid[cb_head_q];
-  assign cb_head_done        = cb_done[cb_head_q];
+  // Commit decision and register write, one-hot select
+  assign cb_head_ready = |(cb_head_onehot_q & cb_ready_all);
+  assign cb_head_trap = |(cb_head_onehot_q & cb_trap_all);
+  assign cb_head_ready_trap = |(cb_head_onehot_q & cb_ready_all & cb_trap_all);
+  assign cb_head_ready_write = |(cb_head_onehot_q & cb_ready_all & ~cb_trap_all & cb_write_reg_all);
+
+  genvar dst_bit;
+  generate
+    for (dst_bit = 0; dst_bit < RDQ_REG_W; dst_bit = dst_bit + 1) begin : gen_head_dst
+      wire [RDQ_CB_DEPTH-1:0] bits;
+
+      for (entry = 0; entry < RDQ_CB_DEPTH; entry = entry + 1) begin : gen_entry_bit
+        assign bits[entry] = cb_dst_all[entry*RDQ_REG_W+dst_bit];
+      end
+
+      assign cb_head_dst[dst_bit] = |(cb_head_onehot_q & bits);
+    end
+  endgenerate
+
+  // Report fields, binary select
   assign cb_head_tag         = cb_tag_all[cb_head_q*RDQ_TAG_W+:RDQ_TAG_W];
-  assign cb_head_dst         = cb_dst_all[cb_head_q*RDQ_REG_W+:RDQ_REG_W];
-  assign cb_head_write_reg   = cb_write_reg_all[cb_head_q];
   assign cb_head_host_result = cb_host_result_all[cb_head_q];
   assign cb_head_ill         = cb_ill_all[cb_head_q];
   assign cb_head_load_error  = cb_load_error_all[cb_head_q];

@@ -10,7 +10,7 @@ module rdq_iss_sb (
     sb_set_index,
     sb_clear,
     sb_clear_reg,
-    sb_clear_index,
+    sb_clear_head,
     sb_flush,
     sb_query_reg0,
     sb_query_reg1,
@@ -34,7 +34,7 @@ module rdq_iss_sb (
   input wire [RDQ_CB_IDX_W-1:0] sb_set_index;
   input wire sb_clear;
   input wire [RDQ_REG_W-1:0] sb_clear_reg;
-  input wire [RDQ_CB_IDX_W-1:0] sb_clear_index;
+  input wire [RDQ_CB_DEPTH-1:0] sb_clear_head;
   input wire sb_flush;
 
   // Operand queries
@@ -61,7 +61,9 @@ module rdq_iss_sb (
       reg [RDQ_CB_IDX_W-1:0] producer_q;
 
       wire set_hit = sb_set && (sb_set_reg == reg_index);
-      wire clear_hit = sb_clear && (sb_clear_reg == reg_index) && (producer_q == sb_clear_index);
+      // The head is one-hot, so the producer picks its own bit rather than
+      // being compared with a binary head index.
+      wire clear_hit = sb_clear && (sb_clear_reg == reg_index) && sb_clear_head[producer_q];
 
       // A same-cycle issue to the register wins over the commit that clears it.
       always @(posedge clk or negedge rst_n) begin

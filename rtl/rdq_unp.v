@@ -28,6 +28,10 @@ module rdq_unp (
   localparam integer CONT_W = 12;
   localparam integer D64_CONT_W = 8;
   localparam integer D32_CONT_W = 6;
+  localparam integer D128_TOP_HI = 126;
+  localparam integer D64_TOP_HI = 62;
+  localparam integer D32_TOP_HI = 30;
+  localparam integer DFMTS = 3;
   localparam integer BLZC_W = 7;
   localparam integer BEXP_W = 15;
   localparam integer B64_EXP_W = 11;
@@ -59,66 +63,12 @@ module rdq_unp (
   // ==========================================================================
 
   // --------------------------------------------------------------------------
-  // Combination field
-  // --------------------------------------------------------------------------
-  reg [       4:0] unp_comb_top_e1;
-  reg [CONT_W-1:0] unp_comb_cont_e1;
-
-  always @(*) begin
-    if (unp_d32_e1) begin
-      unp_comb_top_e1  = data_e1[30:26];
-      unp_comb_cont_e1 = {{(CONT_W - D32_CONT_W) {1'b0}}, data_e1[25:20]};
-    end else if (unp_d64_e1) begin
-      unp_comb_top_e1  = data_e1[62:58];
-      unp_comb_cont_e1 = {{(CONT_W - D64_CONT_W) {1'b0}}, data_e1[57:50]};
-    end else begin
-      unp_comb_top_e1  = data_e1[126:122];
-      unp_comb_cont_e1 = data_e1[121:110];
-    end
-  end
-
-  wire unp_dspec_e1 = &unp_comb_top_e1[4:1];
-  wire unp_dinf_e1 = unp_dspec_e1 & ~unp_comb_top_e1[0];
-  wire unp_dnan_e1 = unp_dspec_e1 & unp_comb_top_e1[0];
-  wire unp_dlarge_e1 = &unp_comb_top_e1[4:3] & ~unp_dspec_e1;
-
-  // The signaling bit is the top bit of the exponent continuation
-  reg  unp_dsignal_e1;
-
-  always @(*) begin
-    if (unp_d32_e1) unp_dsignal_e1 = data_e1[25];
-    else if (unp_d64_e1) unp_dsignal_e1 = data_e1[57];
-    else unp_dsignal_e1 = data_e1[121];
-  end
-
-  wire [1:0] unp_dexp_top_e1 = unp_dlarge_e1 ? unp_comb_top_e1[2:1] : unp_comb_top_e1[4:3];
-
-  reg [DEXP_W-1:0] unp_dexp_e1;
-
-  always @(*) begin
-    if (unp_d32_e1)
-      unp_dexp_e1 = {
-        {(DEXP_W - D32_CONT_W - 2) {1'b0}}, unp_dexp_top_e1, unp_comb_cont_e1[D32_CONT_W-1:0]
-      };
-    else if (unp_d64_e1)
-      unp_dexp_e1 = {
-        {(DEXP_W - D64_CONT_W - 2) {1'b0}}, unp_dexp_top_e1, unp_comb_cont_e1[D64_CONT_W-1:0]
-      };
-    else unp_dexp_e1 = {unp_dexp_top_e1, unp_comb_cont_e1};
-  end
-
-  // A NaN payload comes from the trailing field alone, so its leading digit
-  // is forced to zero here.
-  wire [3:0] unp_dmsd_e1 = unp_dspec_e1 ? 4'd0 :
-                           unp_dlarge_e1 ? {3'b100, unp_comb_top_e1[0]} :
-                           {1'b0, unp_comb_top_e1[2:0]};
-
-  // --------------------------------------------------------------------------
   // Trailing declets
   // --------------------------------------------------------------------------
   // Every format keeps declet k in bits 10k+9:10k, so one row of decoders
   // serves all three and the unused digits are dropped below.
   wire [4*TRAIL_DIG-1:0] unp_trail_e1;
+  wire [  TRAIL_DIG-1:0] unp_trail_nz_e1;
 
   genvar declet;
   generate
@@ -130,70 +80,153 @@ module rdq_unp (
     end
   endgenerate
 
+  genvar digit;
+  generate
+    for (digit = 0; digit < TRAIL_DIG; digit = digit + 1) begin : g_trail_nz
+      assign unp_trail_nz_e1[digit] = |unp_trail_e1[4*digit+:4];
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Decode per format
+  // --------------------------------------------------------------------------
+  // Each decimal format is decoded in full from its own fixed bits, and the
+  // format picks one result only at the flops. This keeps the format decode
+  // and its fan-out off the digit count and the class.
+  wire [DFMTS*DEXP_W-1:0] unp_fmt_exp_e1;
+  wire [     4*DFMTS-1:0] unp_fmt_msd_e1;
+  wire [       DFMTS-1:0] unp_fmt_spec_e1;
+  wire [       DFMTS-1:0] unp_fmt_inf_e1;
+  wire [DFMTS*DLZC_W-1:0] unp_fmt_lzc_e1;
+  wire [     3*DFMTS-1:0] unp_fmt_class_e1;
+
+  genvar dfmt;
+  generate
+    for (dfmt = 0; dfmt < DFMTS; dfmt = dfmt + 1) begin : g_dfmt
+      localparam integer DIGITS = (dfmt == 0) ? RDQ_DIG7 : (dfmt == 1) ? RDQ_DIG16 : RDQ_DIG34;
+      localparam integer CONT = (dfmt == 0) ? D32_CONT_W : (dfmt == 1) ? D64_CONT_W : CONT_W;
+      localparam integer TOP_HI = (dfmt == 0) ? D32_TOP_HI : (dfmt == 1) ? D64_TOP_HI : D128_TOP_HI;
+      localparam integer EXP_W = CONT + 2;
+
+      // Combination field
+      wire [4:0] comb_top_e1 = data_e1[TOP_HI-:5];
+      wire [CONT-1:0] comb_cont_e1 = data_e1[TOP_HI-5-:CONT];
+      wire spec_e1 = &comb_top_e1[4:1];
+      wire inf_e1 = spec_e1 & ~comb_top_e1[0];
+      wire nan_e1 = spec_e1 & comb_top_e1[0];
+      wire large_e1 = &comb_top_e1[4:3] & ~spec_e1;
+      wire [EXP_W-1:0] exp_e1 = {large_e1 ? comb_top_e1[2:1] : comb_top_e1[4:3], comb_cont_e1};
+
+      // A NaN payload comes from the trailing field alone, so its leading
+      // digit is forced to zero here.
+      wire [       3:0] msd_e1 = spec_e1 ? 4'd0 :
+                                 large_e1 ? {3'b100, comb_top_e1[0]} :
+                                 {1'b0, comb_top_e1[2:0]};
+      wire msd_nz_e1 = ~spec_e1 & (large_e1 | (|comb_top_e1[2:0]));
+
+      // Leading zero digits
+      wire [DIGITS-1:0] nonzero_e1 = {msd_nz_e1, unp_trail_nz_e1[DIGITS-2:0]};
+      wire [DLZC_W-1:0] count_e1;
+      wire zero_e1;
+
+      rdq_lzc #(
+          .WIDTH  (DIGITS),
+          .COUNT_W(DLZC_W)
+      ) u_dlzc (
+          .data (nonzero_e1),
+          .count(count_e1),
+          .zero (zero_e1)
+      );
+
+      // Subnormal test
+      // With bias = emax + P - 2, a nonzero coefficient is subnormal when its
+      // biased exponent is below its leading zero count, which is when no
+      // nonzero digit d has exp >= P - 1 - d. The digit flags are masked by
+      // these exponent tests, so no compare waits for the count.
+      wire [DIGITS-1:0] high_e1;
+
+      for (digit = 0; digit < DIGITS - 1; digit = digit + 1) begin : g_mask
+        localparam integer LIMIT = DIGITS - 1 - digit;
+        assign high_e1[digit] = nonzero_e1[digit] & (exp_e1 >= LIMIT[EXP_W-1:0]);
+      end
+
+      assign high_e1[DIGITS-1] = msd_nz_e1;
+
+      wire sub_e1 = ~|high_e1;
+
+      // Class
+      reg [2:0] class_e1;
+
+      always @(*) begin
+        if (nan_e1) class_e1 = comb_cont_e1[CONT-1] ? RDQ_CL_SNAN : RDQ_CL_QNAN;
+        else if (inf_e1) class_e1 = RDQ_CL_INF;
+        else if (zero_e1) class_e1 = RDQ_CL_ZERO;
+        else if (sub_e1) class_e1 = RDQ_CL_SUB;
+        else class_e1 = RDQ_CL_NORM;
+      end
+
+      assign unp_fmt_exp_e1[dfmt*DEXP_W+:DEXP_W] = {{(DEXP_W - EXP_W) {1'b0}}, exp_e1};
+      assign unp_fmt_msd_e1[4*dfmt+:4]           = msd_e1;
+      assign unp_fmt_spec_e1[dfmt]               = spec_e1;
+      assign unp_fmt_inf_e1[dfmt]                = inf_e1;
+      assign unp_fmt_lzc_e1[dfmt*DLZC_W+:DLZC_W] = inf_e1 ? DIGITS[DLZC_W-1:0] : count_e1;
+      assign unp_fmt_class_e1[3*dfmt+:3]         = class_e1;
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Format select
+  // --------------------------------------------------------------------------
+  localparam integer SEL_D32 = 0;
+  localparam integer SEL_D64 = 1;
+  localparam integer SEL_D128 = 2;
+
+  reg [DEXP_W-1:0] unp_dexp_e1;
+  reg [       3:0] unp_dmsd_e1;
+  reg              unp_dspec_e1;
+  reg              unp_dinf_e1;
+  reg [DLZC_W-1:0] unp_dlzc_e1;
+  reg [       2:0] unp_dclass_e1;
+
+  always @(*) begin
+    if (unp_d32_e1) begin
+      unp_dexp_e1   = unp_fmt_exp_e1[SEL_D32*DEXP_W+:DEXP_W];
+      unp_dmsd_e1   = unp_fmt_msd_e1[4*SEL_D32+:4];
+      unp_dspec_e1  = unp_fmt_spec_e1[SEL_D32];
+      unp_dinf_e1   = unp_fmt_inf_e1[SEL_D32];
+      unp_dlzc_e1   = unp_fmt_lzc_e1[SEL_D32*DLZC_W+:DLZC_W];
+      unp_dclass_e1 = unp_fmt_class_e1[3*SEL_D32+:3];
+    end else if (unp_d64_e1) begin
+      unp_dexp_e1   = unp_fmt_exp_e1[SEL_D64*DEXP_W+:DEXP_W];
+      unp_dmsd_e1   = unp_fmt_msd_e1[4*SEL_D64+:4];
+      unp_dspec_e1  = unp_fmt_spec_e1[SEL_D64];
+      unp_dinf_e1   = unp_fmt_inf_e1[SEL_D64];
+      unp_dlzc_e1   = unp_fmt_lzc_e1[SEL_D64*DLZC_W+:DLZC_W];
+      unp_dclass_e1 = unp_fmt_class_e1[3*SEL_D64+:3];
+    end else begin
+      unp_dexp_e1   = unp_fmt_exp_e1[SEL_D128*DEXP_W+:DEXP_W];
+      unp_dmsd_e1   = unp_fmt_msd_e1[4*SEL_D128+:4];
+      unp_dspec_e1  = unp_fmt_spec_e1[SEL_D128];
+      unp_dinf_e1   = unp_fmt_inf_e1[SEL_D128];
+      unp_dlzc_e1   = unp_fmt_lzc_e1[SEL_D128*DLZC_W+:DLZC_W];
+      unp_dclass_e1 = unp_fmt_class_e1[3*SEL_D128+:3];
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Coefficient
   // --------------------------------------------------------------------------
   // DPD digits never exceed 9, so a large-form coefficient is at most
   // 10^P - 1 and no coefficient or payload can be out of range here.
   reg [RDQ_COEF_W-1:0] unp_dcoef_e1;
-  reg [RDQ_COEF_W-1:0] unp_dtop_e1;
 
   always @(*) begin
-    if (unp_dinf_e1) begin
-      unp_dcoef_e1 = {RDQ_COEF_W{1'b0}};
-      unp_dtop_e1  = {RDQ_COEF_W{1'b0}};
-    end else if (unp_d32_e1) begin
+    if (unp_dinf_e1) unp_dcoef_e1 = {RDQ_COEF_W{1'b0}};
+    else if (unp_d32_e1)
       unp_dcoef_e1 = {{D32_PAD_W{1'b0}}, unp_dmsd_e1, unp_trail_e1[4*(RDQ_DIG7-1)-1:0]};
-      unp_dtop_e1  = {unp_dmsd_e1, unp_trail_e1[4*(RDQ_DIG7-1)-1:0], {D32_PAD_W{1'b0}}};
-    end else if (unp_d64_e1) begin
+    else if (unp_d64_e1)
       unp_dcoef_e1 = {{D64_PAD_W{1'b0}}, unp_dmsd_e1, unp_trail_e1[4*(RDQ_DIG16-1)-1:0]};
-      unp_dtop_e1  = {unp_dmsd_e1, unp_trail_e1[4*(RDQ_DIG16-1)-1:0], {D64_PAD_W{1'b0}}};
-    end else begin
-      unp_dcoef_e1 = {unp_dmsd_e1, unp_trail_e1};
-      unp_dtop_e1  = {unp_dmsd_e1, unp_trail_e1};
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Leading zero digits
-  // --------------------------------------------------------------------------
-  wire [DLZC_W-1:0] unp_dlzc_raw_e1;
-  wire              unp_dzero_e1;
-
-  rdq_lzc_dig #(
-      .DIGITS (RDQ_DIG34),
-      .COUNT_W(DLZC_W)
-  ) u_lzc_dig (
-      .digits(unp_dtop_e1),
-      .count (unp_dlzc_raw_e1),
-      .zero  (unp_dzero_e1)
-  );
-
-  reg [DLZC_W-1:0] unp_dlzc_e1;
-
-  always @(*) begin
-    if (!unp_dzero_e1) unp_dlzc_e1 = unp_dlzc_raw_e1;
-    else if (unp_d32_e1) unp_dlzc_e1 = RDQ_DIG7[DLZC_W-1:0];
-    else if (unp_d64_e1) unp_dlzc_e1 = RDQ_DIG16[DLZC_W-1:0];
-    else unp_dlzc_e1 = RDQ_DIG34[DLZC_W-1:0];
-  end
-
-  // --------------------------------------------------------------------------
-  // Decimal class
-  // --------------------------------------------------------------------------
-  // With bias = emax + P - 2 in every format, a nonzero coefficient is
-  // subnormal exactly when its biased exponent is below its leading zero count.
-  wire unp_dsub_e1 = ({{(RDQ_EXP_W - DEXP_W) {1'b0}}, unp_dexp_e1} <
-                      {{(RDQ_EXP_W - DLZC_W) {1'b0}}, unp_dlzc_e1});
-
-  reg [2:0] unp_dclass_e1;
-
-  always @(*) begin
-    if (unp_dnan_e1) unp_dclass_e1 = unp_dsignal_e1 ? RDQ_CL_SNAN : RDQ_CL_QNAN;
-    else if (unp_dinf_e1) unp_dclass_e1 = RDQ_CL_INF;
-    else if (unp_dzero_e1) unp_dclass_e1 = RDQ_CL_ZERO;
-    else if (unp_dsub_e1) unp_dclass_e1 = RDQ_CL_SUB;
-    else unp_dclass_e1 = RDQ_CL_NORM;
+    else unp_dcoef_e1 = {unp_dmsd_e1, unp_trail_e1};
   end
 
   wire [RDQ_EXP_W-1:0] unp_dexp_out_e1 = unp_dspec_e1 ? {RDQ_EXP_W{1'b0}} :
