@@ -49,7 +49,10 @@ Rows S1 to S4 were found in a second review of the revised plan. Tests marked
      - cannot close timing
      - A separate IS stage selects and forwards operands into the E1 flops,
        and E8 is kept short for forwarding.
-     - not run yet (``make synth``, E1 and E8 paths)
+     - ``make synth``, slow corner at 2353 ps: the whole design meets the
+       clock by the layout estimate (10.7 ps of slack). The E8 forwarding
+       path into the E1 flops has 250 ps of slack and the E1 unpack
+       endpoints more than 500 ps, before buffer repair.
    * - DR-4
      - Issue ready derived from the queue state is high in reset and after a
        trap, so operations are lost or run after the trap.

@@ -3,8 +3,8 @@
 Rochava-DFPU is a decimal and binary quad-precision floating-point coprocessor
 in Verilog-2005, one instance per core, on the core clock at 425 MHz. The
 ports, encodings and numerics are specified in `doc/interface.rst`, the
-microarchitecture in `doc/architecture.rst`, and the design review in
-`doc/design_review.rst`. Software uses the encodings in `sw/rdq_regs.h`.
+microarchitecture in `doc/architecture.rst`, the design review in
+`doc/design_review.rst` and the test plan in `doc/test_plan.rst`. Software uses the encodings in `sw/rdq_regs.h`.
 
 ## Block diagram
 
@@ -36,65 +36,90 @@ microarchitecture in `doc/architecture.rst`, and the design review in
 
 ## Features
 
-This is the scope of the design. Nothing in it has been verified yet.
+This build runs the following through the issue port, the pipeline and the
+retire port, checked against the reference model:
 
-- IEEE 754-2008 decimal64 and decimal128 in DPD encoding, and binary128.
-- 32 registers of 128 bits, with host moves of 64-bit halves.
-- An issue stage and an eight-stage pipeline that takes one add, subtract,
-  compare or quantize per cycle, with subnormals in hardware.
-- Radix-4 Booth binary multiplier with fused multiply-add, and a decimal
-  multiplier.
-- Separate decimal and binary divide engine with square root, running beside
-  the pipeline.
-- A 16-entry completion buffer with in-order retirement and precise traps.
-- A tagged L1 memory port for loads and stores of 4, 8 and 16 bytes.
-- Conversions among decimal32, decimal64 and decimal128, between binary64 and
-  binary128, and between 64-bit integers and each arithmetic format.
+- Add and subtract in decimal64 and decimal128 (DPD) and binary128, every
+  operand class including subnormals, infinities, NaNs and non-canonical
+  declets, in all five rounding attributes and the dynamic one, with the five
+  IEEE flags and precise traps.
+- An eight-cycle pipeline (IS, then E1 to E8) that accepts one independent
+  operation per cycle, with a hand-written compound adder (H0, H1, HC,
+  injection rounding) shared by both radixes.
+- 32 registers of 128 bits, host moves of 64-bit halves that merge, and the
+  control register (trap enables, sticky flags, dynamic rounding).
+- A 16-entry completion buffer, a 64-entry report queue with backpressure,
+  and traps that discard every younger operation until the acknowledge.
+
+The specification also covers the multipliers, the divide engine, the memory
+port, the conversions and the remaining operations. They are not built yet
+(see the known issues).
 
 ## Build status
 
-Every unit is in progress.
-
-| Unit       | Status      |
-|------------|-------------|
-| rdq_iss    | in progress |
-| rdq_rf     | in progress |
-| rdq_unp    | in progress |
-| rdq_aln    | in progress |
-| rdq_add    | in progress |
-| rdq_rnd    | in progress |
-| rdq_pak    | in progress |
-| rdq_bmul   | in progress |
-| rdq_dmul   | in progress |
-| rdq_ddiv   | in progress |
-| rdq_bdiv   | in progress |
-| rdq_top    | in progress |
+| Unit       | Status                                                    |
+|------------|-----------------------------------------------------------|
+| rdq_iss    | built, tested at the top level (multiply, divide and load inputs tied off) |
+| rdq_rf     | built (write port 1 tied off), memory queues not built    |
+| rdq_unp    | built, unit and top-level tests                           |
+| rdq_aln    | built for add and subtract, unit and top-level tests      |
+| rdq_add    | built, unit and top-level tests                           |
+| rdq_rnd    | built, unit and top-level tests                           |
+| rdq_pak    | built, unit and top-level tests                           |
+| rdq_bmul   | not built                                                 |
+| rdq_dmul   | not built                                                 |
+| rdq_ddiv   | not built                                                 |
+| rdq_bdiv   | not built                                                 |
+| rdq_top    | built, all final ports, memory request held idle          |
 
 ## Measured results
 
-The targets are those of the specification. A figure is entered here only
-with the make target that measured it.
+The targets are those of the specification. Each figure names the make target
+that measured it. Synthesis figures are for the ASAP7 slow corner at
+2353 ps.
 
-| Figure                                         | Target          | Measured          | Make target |
-|------------------------------------------------|-----------------|-------------------|-------------|
-| Pipeline latency, independent issue interval   | 8, 1            | not measured yet  | test        |
-| Binary128 multiply latency, interval           | 13, 7           | not measured yet  | test        |
-| Binary128 fused multiply-add latency           | 16              | not measured yet  | test        |
-| Decimal128 multiply latency                    | 42              | not measured yet  | test        |
-| Decimal64 multiply latency                     | 24              | not measured yet  | test        |
-| Decimal128 divide latency                      | 48              | not measured yet  | test        |
-| Decimal64 divide latency                       | 28              | not measured yet  | test        |
-| Binary128 divide and square root latency       | 66              | not measured yet  | test        |
-| Latency spread per class                       | 0               | not measured yet  | test        |
-| Clock, full design synthesized                 | 425 MHz         | not measured yet  | synth       |
-| Clock, placed and routed per unit              | 425 MHz         | not measured yet  | pnr         |
-| Line and branch coverage                       | 90 %            | not measured yet  | coverage    |
-| Mutants caught of 30                           | 30 (2 waived)   | not measured yet  | mutants     |
+| Figure                                        | Target          | Measured                                   | Make target |
+|-----------------------------------------------|-----------------|--------------------------------------------|-------------|
+| Pipeline latency, IS to result                | 8               | 8 for every operation, spread 0            | test        |
+| Dependent issue interval at the ports         | 8               | 8 for ADD and SUB in all three formats     | test        |
+| Independent pipeline operations accepted      | 1 per cycle     | 1.00 per cycle                             | test        |
+| Binary128 multiply latency, interval          | 13, 7           | not built                                  |             |
+| Binary128 fused multiply-add latency          | 16              | not built                                  |             |
+| Decimal128 and decimal64 multiply latency     | 42, 24          | not built                                  |             |
+| Decimal128 and decimal64 divide latency       | 48, 28          | not built                                  |             |
+| Binary128 divide and square root latency      | 66              | not built                                  |             |
+| Clock, full design synthesized                | 425 MHz         | met, 10.7 ps slack by the layout estimate, 13.9 ps before buffer repair, 75,934 cells | synth |
+| Clock, placed and routed per unit             | 425 MHz         | not run                                    | pnr         |
+| Line and branch coverage, all tests           | 90 %            | 97.2 % lines, 98.4 % branches              | coverage    |
+| Mutants caught of 30                          | 30 (2 waived)   | not run                                    | mutants     |
+
+The latency and throughput lines are printed by `test_top_perf` and by the
+latency monitor of every top-level test as `LATENCY`, `INTERVAL` and
+`THROUGHPUT` lines. Coverage runs outside `make test`, under Verilator, and
+is not yet a CI step.
 
 ## Known issues
 
-The list is empty. Failing tests, missed targets and features not yet built
-are added here, one line each with its reason.
+- Every operation other than ADD, SUB, the host moves, RDCR and WRCR is not
+  built. This build traps them with cause ILL, which departs from the
+  specification's opcode table.
+- The memory port is idle: `mreq_valid` stays low and responses are ignored,
+  because the load and store queues are not built.
+- Three top-level tests fail and are listed in `dv/known_failures.txt`
+  (`test_trap_underflow`, `test_trap_divide_by_zero`, `test_foldown_clamp`).
+  They need MUL, DIV and SCALEB, which are not built. Add and subtract can
+  never raise underflow or divide-by-zero or need a fold-down.
+- An acknowledge that arrives after a trap is taken but before its report has
+  left the retire port is specified but not tested.
+- Coverage is below 90 % in `rdq_iss_dec.v`, `rdq_iss_slot.v`,
+  `rdq_iss_cb.v` and `rdq_rf.v`, on logic for the units that are not built
+  (multiplier slot, divide and load write-back, register write port 1).
+- Under Verilator the testbench's checks for X on outputs cannot fail, so
+  they only take effect in the team simulator.
+- Timing is met with little slack by the synthesis estimate. The worst paths
+  are in the rounder's zero exponent (`rnd_qz_e7`) and the adder's normalize
+  shift (`add_nsh_e6`). Place and route, hold timing and the fast corner have
+  not been run.
 
 ## Running
 
@@ -102,4 +127,5 @@ are added here, one line each with its reason.
 make lint test elab
 ```
 
-`tools/README.rst` lists the tool that runs each step and its version.
+`make synth` and `make coverage` run outside CI. `tools/README.rst` lists the
+tool that runs each step and its version.
