@@ -40,7 +40,7 @@ run_and_check = $(MAKE) --no-print-directory -k $(PARALLEL) $(1) || status=1; \
                 $(CHECK) $(1) || status=1
 
 .PHONY: all lint lint-top lint-chk test test-model test-unit test-units \
-        test-top elab format clean FORCE
+        test-top elab formal format clean FORCE
 
 all: lint test elab
 
@@ -161,6 +161,7 @@ test-top:
 	@status=0; $(call run_and_check,$(TOP_RESULTS)); exit $$status
 
 include dv/coverage.mk
+include dv/formal/formal.mk
 
 # ----------------------------------------------------------------------------
 # All tests

@@ -195,4 +195,218 @@ module rdq_iss_chk (
   a_e4_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) !(pipe_issue && slot_pipe_busy));
 
+  // ==========================================================================
+  // Ordering, ownership and progress
+  // ==========================================================================
+  // The formal harness dv/formal/rdq_iss_fv.sv proves the same properties.
+  // Nets without a checker port are reached upward through rdq_iss, the
+  // module this checker is bound into.
+  localparam integer CHK_SEQ_W = RDQ_CB_IDX_W + 1;
+  localparam integer CHK_AGE_W = 4;
+  localparam integer CHK_IQ_W = RDQ_OPC_W + RDQ_FMT_W + RDQ_RM_W + 4 * RDQ_REG_W + RDQ_TAG_W +
+      RDQ_HOST_W;
+
+  wire                    chk_rq_pop = retire_valid && retire_ready;
+  wire                    chk_head_ready = cb_valid[cb_head] && cb_done[cb_head];
+  wire                    chk_early_busy = rdq_iss.div_early_busy;
+  wire [   RDQ_TAG_W-1:0] chk_alloc_tag = rdq_iss.iq_tag;
+  wire [   RDQ_TAG_W-1:0] chk_commit_tag = rdq_iss.cb_head_tag;
+  wire [RDQ_CB_DEPTH-1:0] chk_head_onehot = rdq_iss.u_cb.cb_head_onehot_q;
+  wire [    CHK_IQ_W-1:0] chk_iq_in = rdq_iss.u_iq.iq_in;
+  wire [    CHK_IQ_W-1:0] chk_iq_head = rdq_iss.u_iq.iq_head_q;
+  wire [    CHK_IQ_W-1:0] chk_iq_second = rdq_iss.u_iq.iq_second_q;
+  wire [CHK_RETIRE_W-1:0] chk_rq_in = rdq_iss.u_rq.rq_in;
+  wire [RDQ_RQ_IDX_W-1:0] chk_rq_head = rdq_iss.u_rq.rq_head_q;
+  wire [RDQ_RQ_IDX_W-1:0] chk_rq_tail = rdq_iss.u_rq.rq_tail_q;
+  wire                    chk_sb_set = rdq_iss.u_sb.sb_set;
+  wire                    chk_sb_clear = rdq_iss.u_sb.sb_clear;
+  wire [   RDQ_REG_W-1:0] chk_sb_set_reg = rdq_iss.u_sb.sb_set_reg;
+  wire [   RDQ_REG_W-1:0] chk_sb_clear_reg = rdq_iss.u_sb.sb_clear_reg;
+  wire [RDQ_CB_IDX_W-1:0] chk_sb_set_index = rdq_iss.u_sb.sb_set_index;
+
+  // --------------------------------------------------------------------------
+  // Reference state
+  // --------------------------------------------------------------------------
+  logic [   CHK_SEQ_W-1:0] chk_alloc_seq;
+  logic [   CHK_SEQ_W-1:0] chk_commit_seq;
+  logic [   CHK_SEQ_W-1:0] chk_entry_seq        [RDQ_CB_DEPTH];
+  logic [   RDQ_TAG_W-1:0] chk_entry_tag        [RDQ_CB_DEPTH];
+  logic [   CHK_AGE_W-1:0] chk_entry_age        [RDQ_CB_DEPTH];
+  logic [RDQ_CB_DEPTH-1:0] chk_discarded;
+  logic                    chk_trap_q;
+  logic                    chk_commit_q;
+  logic [RDQ_CB_IDX_W-1:0] chk_commit_index_q;
+  logic                    chk_race_q;
+  logic [   RDQ_REG_W-1:0] chk_race_reg_q;
+  logic [RDQ_CB_IDX_W-1:0] chk_race_index_q;
+  logic [    CHK_IQ_W-1:0] chk_iq_model         [2];
+  logic [CHK_RETIRE_W-1:0] chk_reports          [$];
+  logic                    chk_report_any;
+  logic [CHK_RETIRE_W-1:0] chk_report_head;
+
+  // Buffer order, discarded entries and entry age
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chk_alloc_seq  <= '0;
+      chk_commit_seq <= '0;
+      chk_discarded  <= '0;
+    end else begin
+      if (cb_alloc) begin
+        chk_alloc_seq          <= chk_alloc_seq + 1'b1;
+        chk_entry_seq[cb_tail] <= chk_alloc_seq;
+        chk_entry_tag[cb_tail] <= chk_alloc_tag;
+        chk_discarded[cb_tail] <= 1'b0;
+      end
+      if (trap_take) begin
+        chk_commit_seq <= chk_alloc_seq;
+        chk_discarded  <= cb_valid & ~(RDQ_CB_DEPTH'(1) << cb_head);
+      end else if (cb_commit) begin
+        chk_commit_seq <= chk_commit_seq + 1'b1;
+      end
+    end
+
+    for (int slot = 0; slot < RDQ_CB_DEPTH; slot++) begin
+      if (cb_alloc && cb_tail == RDQ_CB_IDX_W'(slot)) begin
+        chk_entry_age[slot] <= '0;
+      end else if (chk_entry_age[slot] != '1) begin
+        chk_entry_age[slot] <= chk_entry_age[slot] + 1'b1;
+      end
+    end
+
+    chk_trap_q         <= rst_n && trap_take;
+    chk_commit_q       <= rst_n && cb_commit;
+    chk_commit_index_q <= cb_head;
+    chk_race_q         <= rst_n && chk_sb_set && chk_sb_clear &&
+        chk_sb_set_reg == chk_sb_clear_reg;
+    chk_race_reg_q     <= chk_sb_set_reg;
+    chk_race_index_q   <= chk_sb_set_index;
+  end
+
+  // Place of a push, below the count after this cycle's pop
+  wire chk_iq_place = iq_count[0] ^ iq_pop;
+
+  // Issue queue of two entries
+  always @(posedge clk) begin
+    if (iq_pop) begin
+      chk_iq_model[0] <= chk_iq_model[1];
+    end
+    if (iq_push) begin
+      chk_iq_model[chk_iq_place] <= chk_iq_in;
+    end
+  end
+
+  // Report queue
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chk_reports.delete();
+    end else begin
+      if (chk_rq_pop && chk_reports.size() != 0) begin
+        void'(chk_reports.pop_front());
+      end
+      if (rq_push) begin
+        chk_reports.push_back(chk_rq_in);
+      end
+    end
+  end
+
+  always_comb begin
+    chk_report_any  = chk_reports.size() != 0;
+    chk_report_head = chk_report_any ? chk_reports[0] : '0;
+  end
+
+  // --------------------------------------------------------------------------
+  // Completion buffer order and traps
+  // --------------------------------------------------------------------------
+  a_cb_head_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_head_onehot == RDQ_CB_DEPTH'(1) << cb_head);
+
+  a_cb_commit_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cb_commit || chk_entry_seq[cb_head] == chk_commit_seq);
+
+  a_cb_seq_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_alloc_seq - chk_commit_seq == cb_count);
+
+  a_cb_commit_frees :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !chk_commit_q || !cb_valid[chk_commit_index_q]);
+
+  a_cb_commit_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cb_commit || chk_commit_tag == chk_entry_tag[cb_head]);
+
+  a_cb_no_alloc_at_trap :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cb_alloc && trap_take));
+
+  a_cb_trap_empties :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !chk_trap_q || (cb_count == '0 && cb_valid == '0 && cb_head == cb_tail));
+
+  a_cb_no_discarded_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) !cb_commit || !chk_discarded[cb_head]);
+
+  // --------------------------------------------------------------------------
+  // Scoreboard ownership
+  // --------------------------------------------------------------------------
+  a_sb_issue_wins :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !chk_race_q || (sb_pending[chk_race_reg_q] &&
+      sb_producers[chk_race_reg_q*RDQ_CB_IDX_W+:RDQ_CB_IDX_W] == chk_race_index_q));
+
+  genvar owner;
+  generate
+    for (owner = 0; owner < RDQ_CB_DEPTH; owner++) begin : gen_owner
+      wire [   RDQ_REG_W-1:0] dst = cb_dst[owner*RDQ_REG_W+:RDQ_REG_W];
+      wire [RDQ_CB_IDX_W-1:0] producer = sb_producers[dst*RDQ_CB_IDX_W+:RDQ_CB_IDX_W];
+      wire [RDQ_CB_IDX_W-1:0] place = RDQ_CB_IDX_W'(owner) - cb_head;
+      wire [RDQ_CB_IDX_W-1:0] producer_place = producer - cb_head;
+      wire                    writer = cb_valid[owner] && cb_write_reg[owner];
+
+      a_sb_writer_pending :
+      assert property (@(posedge clk) disable iff (!rst_n) !writer || sb_pending[dst]);
+
+      // The named producer is the youngest valid writer.
+      a_sb_youngest :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !writer || producer == RDQ_CB_IDX_W'(owner) || place < producer_place);
+
+      // Holds only while the divide and load write ports stay idle, so that
+      // every entry is done at allocation or by the pipeline.
+      a_cb_pipe_done :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !cb_valid[owner] || cb_done[owner] ||
+          chk_entry_age[owner] < CHK_AGE_W'(RDQ_LAT_PIPE));
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Progress
+  // --------------------------------------------------------------------------
+  // A done head commits at once, or one cycle later behind a full report queue.
+  a_commit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_head_ready && !cb_commit && retire_ready && !chk_early_busy |=>
+      !chk_head_ready || cb_commit || chk_early_busy);
+
+  // --------------------------------------------------------------------------
+  // Queue contents in order
+  // --------------------------------------------------------------------------
+  a_iq_head_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iq_count == '0 || chk_iq_head == chk_iq_model[0]);
+
+  a_iq_second_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iq_count != CHK_IQ_CNT_W'(2) || chk_iq_second == chk_iq_model[1]);
+
+  a_rq_tail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_rq_tail == RDQ_RQ_IDX_W'(chk_rq_head + rq_count));
+
+  a_rq_report_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !chk_rq_pop || (chk_report_any && retire_fields == chk_report_head));
+
 endmodule

@@ -1,0 +1,30 @@
+[tasks]
+prove default
+bmc
+
+[options]
+prove: mode prove
+prove: depth 4
+bmc: mode bmc
+bmc: depth 30
+timeout 600
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DFV_PROGRESS -I. --top rdq_iss_fv rdq_iss_fv.sv rdq_iss.v rdq_iss_iq.v rdq_iss_dec.v rdq_iss_sb.v rdq_iss_slot.v rdq_iss_ctl.v rdq_iss_cb.v rdq_iss_cr.v rdq_iss_rq.v
+prep -top rdq_iss_fv
+
+[files]
+dv/formal/rdq_iss_fv.sv
+rtl/include/rdq_defs.vh
+rtl/rdq_iss.v
+rtl/rdq_iss_iq.v
+rtl/rdq_iss_dec.v
+rtl/rdq_iss_sb.v
+rtl/rdq_iss_slot.v
+rtl/rdq_iss_ctl.v
+rtl/rdq_iss_cb.v
+rtl/rdq_iss_cr.v
+rtl/rdq_iss_rq.v

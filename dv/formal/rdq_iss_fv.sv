@@ -1,0 +1,593 @@
+// ============================================================================
+// rdq_iss_fv.sv : formal harness of the issue unit
+// ============================================================================
+
+module rdq_iss_fv (
+    clk,
+    rst_n,
+    issue_valid,
+    issue_opcode,
+    issue_format,
+    issue_rm,
+    issue_src0,
+    issue_src1,
+    issue_src2,
+    issue_dst,
+    issue_tag,
+    issue_host,
+    retire_ready,
+    trap_ack,
+    rf_rdata0,
+    rf_rdata1,
+    rf_rdata2,
+    pak_data_e8,
+    pak_flags_e8,
+    div_busy,
+    div_early_busy,
+    div_wb_valid,
+    div_wb_index,
+    div_wb_data,
+    div_wb_flags,
+    ldq_wb_valid,
+    ldq_wb_index,
+    ldq_wb_data,
+    ldq_wb_error,
+    watch_cb,
+    watch_rq
+);
+
+  `include "rdq_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+
+  // Issue port
+  input logic issue_valid;
+  input logic [RDQ_OPC_W-1:0] issue_opcode;
+  input logic [RDQ_FMT_W-1:0] issue_format;
+  input logic [RDQ_RM_W-1:0] issue_rm;
+  input logic [RDQ_REG_W-1:0] issue_src0;
+  input logic [RDQ_REG_W-1:0] issue_src1;
+  input logic [RDQ_REG_W-1:0] issue_src2;
+  input logic [RDQ_REG_W-1:0] issue_dst;
+  input logic [RDQ_TAG_W-1:0] issue_tag;
+  input logic [RDQ_HOST_W-1:0] issue_host;
+
+  // Retire port
+  input logic retire_ready;
+  input logic trap_ack;
+
+  // Register file and pipeline results
+  input logic [RDQ_DATA_W-1:0] rf_rdata0;
+  input logic [RDQ_DATA_W-1:0] rf_rdata1;
+  input logic [RDQ_DATA_W-1:0] rf_rdata2;
+  input logic [RDQ_DATA_W-1:0] pak_data_e8;
+  input logic [RDQ_FLAG_W-1:0] pak_flags_e8;
+
+  // Divide engine and load return
+  input logic div_busy;
+  input logic div_early_busy;
+  input logic div_wb_valid;
+  input logic [RDQ_CB_IDX_W-1:0] div_wb_index;
+  input logic [RDQ_DATA_W-1:0] div_wb_data;
+  input logic [RDQ_FLAG_W-1:0] div_wb_flags;
+  input logic ldq_wb_valid;
+  input logic [RDQ_CB_IDX_W-1:0] ldq_wb_index;
+  input logic [RDQ_DATA_W-1:0] ldq_wb_data;
+  input logic ldq_wb_error;
+
+  // Choice of the watched allocation and report
+  input logic watch_cb;
+  input logic watch_rq;
+
+  localparam integer CB_CNT_W = RDQ_CB_IDX_W + 1;
+  localparam integer RQ_CNT_W = RDQ_RQ_IDX_W + 1;
+  localparam integer SEQ_W = RDQ_CB_IDX_W + 1;
+  localparam integer AGE_W = 4;
+  localparam integer IQ_W = RDQ_OPC_W + RDQ_FMT_W + RDQ_RM_W + 4 * RDQ_REG_W + RDQ_TAG_W +
+      RDQ_HOST_W;
+  localparam integer RQ_W = RDQ_TAG_W + RDQ_FLAG_W + 1 + RDQ_CAUSE_W + RDQ_HOST_W;
+
+  // --------------------------------------------------------------------------
+  // Issue unit
+  // --------------------------------------------------------------------------
+  logic                   issue_ready;
+  logic                   retire_valid;
+  logic [  RDQ_TAG_W-1:0] retire_tag;
+  logic [ RDQ_FLAG_W-1:0] retire_flags;
+  logic                   retire_trap;
+  logic [RDQ_CAUSE_W-1:0] retire_cause;
+  logic [ RDQ_HOST_W-1:0] retire_host;
+
+  rdq_iss u_dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .issue_valid         (issue_valid),
+      .issue_ready         (issue_ready),
+      .issue_opcode        (issue_opcode),
+      .issue_format        (issue_format),
+      .issue_rm            (issue_rm),
+      .issue_src0          (issue_src0),
+      .issue_src1          (issue_src1),
+      .issue_src2          (issue_src2),
+      .issue_dst           (issue_dst),
+      .issue_tag           (issue_tag),
+      .issue_host          (issue_host),
+      .retire_valid        (retire_valid),
+      .retire_ready        (retire_ready),
+      .retire_tag          (retire_tag),
+      .retire_flags        (retire_flags),
+      .retire_trap         (retire_trap),
+      .retire_cause        (retire_cause),
+      .retire_host         (retire_host),
+      .trap_ack            (trap_ack),
+      .rf_raddr0           (),
+      .rf_raddr1           (),
+      .rf_raddr2           (),
+      .rf_rdata0           (rf_rdata0),
+      .rf_rdata1           (rf_rdata1),
+      .rf_rdata2           (rf_rdata2),
+      .rf_wen0             (),
+      .rf_waddr0           (),
+      .rf_wdata0           (),
+      .iss_valid_e1        (),
+      .iss_valid_e2        (),
+      .iss_valid_e3        (),
+      .iss_valid_e4        (),
+      .iss_valid_e5        (),
+      .iss_valid_e6        (),
+      .iss_valid_e7        (),
+      .iss_valid_e8        (),
+      .iss_opcode_e1       (),
+      .iss_opcode_e2       (),
+      .iss_opcode_e3       (),
+      .iss_opcode_e4       (),
+      .iss_opcode_e5       (),
+      .iss_opcode_e6       (),
+      .iss_opcode_e7       (),
+      .iss_opcode_e8       (),
+      .iss_format_e1       (),
+      .iss_format_e2       (),
+      .iss_format_e3       (),
+      .iss_format_e4       (),
+      .iss_format_e5       (),
+      .iss_format_e6       (),
+      .iss_format_e7       (),
+      .iss_format_e8       (),
+      .iss_rm_e1           (),
+      .iss_rm_e2           (),
+      .iss_rm_e3           (),
+      .iss_rm_e4           (),
+      .iss_rm_e5           (),
+      .iss_rm_e6           (),
+      .iss_rm_e7           (),
+      .iss_rm_e8           (),
+      .iss_src0_e1         (),
+      .iss_src1_e1         (),
+      .iss_src2_e1         (),
+      .iss_host_e1         (),
+      .pak_data_e8         (pak_data_e8),
+      .pak_flags_e8        (pak_flags_e8),
+      .div_busy            (div_busy),
+      .div_early_busy      (div_early_busy),
+      .div_wb_valid        (div_wb_valid),
+      .div_wb_index        (div_wb_index),
+      .div_wb_data         (div_wb_data),
+      .div_wb_flags        (div_wb_flags),
+      .ldq_wb_valid        (ldq_wb_valid),
+      .ldq_wb_index        (ldq_wb_index),
+      .ldq_wb_data         (ldq_wb_data),
+      .ldq_wb_error        (ldq_wb_error),
+      .iss_obs_is_fire     (),
+      .iss_obs_is_tag      (),
+      .iss_obs_wb_fire     (),
+      .iss_obs_wb_tag      (),
+      .iss_obs_stall_struct()
+  );
+
+  // --------------------------------------------------------------------------
+  // Internal nets
+  // --------------------------------------------------------------------------
+  wire alloc = u_dut.iss_fire_is;
+  wire commit = u_dut.iss_commit_cm;
+  wire trap = u_dut.iss_trap_take_cm;
+  wire [RDQ_CB_DEPTH-1:0] cb_valid = u_dut.u_cb.cb_valid;
+  wire [RDQ_CB_DEPTH-1:0] cb_done = u_dut.u_cb.cb_done;
+  wire [RDQ_CB_IDX_W-1:0] cb_head = u_dut.u_cb.cb_head_q;
+  wire [RDQ_CB_DEPTH-1:0] cb_head_onehot = u_dut.u_cb.cb_head_onehot_q;
+  wire [RDQ_CB_IDX_W-1:0] cb_tail = u_dut.u_cb.cb_tail_q;
+  wire [CB_CNT_W-1:0] cb_count = u_dut.u_cb.cb_count_q;
+  wire [RDQ_CB_DEPTH-1:0] cb_write_reg = u_dut.u_cb.cb_write_reg_all;
+  wire [RDQ_CB_DEPTH*RDQ_REG_W-1:0] cb_dst = u_dut.u_cb.cb_dst_all;
+  wire [RDQ_CB_DEPTH*RDQ_TAG_W-1:0] cb_tag = u_dut.u_cb.cb_tag_all;
+  wire [RDQ_NREG-1:0] sb_pending = u_dut.u_sb.sb_pending;
+  wire [RDQ_NREG*RDQ_CB_IDX_W-1:0] sb_producers = u_dut.u_sb.sb_producers;
+  wire [RDQ_LAT_PIPE-1:0] ctl_valid = u_dut.u_ctl.ctl_valid_q;
+  wire [RDQ_LAT_PIPE*RDQ_CB_IDX_W-1:0] ctl_index = u_dut.u_ctl.ctl_index_q;
+  wire [1:0] iq_count = u_dut.u_iq.iq_count_q;
+  wire [IQ_W-1:0] iq_head = u_dut.u_iq.iq_head_q;
+  wire [IQ_W-1:0] iq_second = u_dut.u_iq.iq_second_q;
+  wire [RQ_CNT_W-1:0] rq_count = u_dut.u_rq.rq_count_q;
+  wire [RDQ_RQ_IDX_W-1:0] rq_head = u_dut.u_rq.rq_head_q;
+  wire [RDQ_RQ_IDX_W-1:0] rq_tail = u_dut.u_rq.rq_tail_q;
+  wire [RDQ_RQ_DEPTH*RQ_W-1:0] rq_all = u_dut.u_rq.rq_all;
+  wire [RQ_W-1:0] rq_in = u_dut.u_rq.rq_in;
+
+  wire iq_push = issue_valid && issue_ready;
+  wire rq_pop = retire_valid && retire_ready;
+  wire [RQ_W-1:0] retire_fields = {
+    retire_tag, retire_flags, retire_trap, retire_cause, retire_host
+  };
+  wire [IQ_W-1:0] issue_fields = {
+    issue_opcode,
+    issue_format,
+    issue_rm,
+    issue_src0,
+    issue_src1,
+    issue_src2,
+    issue_dst,
+    issue_tag,
+    issue_host
+  };
+
+  // Age of an entry, in places behind the head
+  function automatic [RDQ_CB_IDX_W-1:0] age_of(input [RDQ_CB_IDX_W-1:0] index);
+    age_of = index - cb_head;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Environment
+  // --------------------------------------------------------------------------
+  // Reset is applied in the first cycle only. The divide engine and the load
+  // return are not built, so their write ports stay idle as in rdq_top, while
+  // div_busy and div_early_busy are left free as stall sources.
+  logic started = 1'b0;
+
+  always @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  always @(*) begin
+    assume (rst_n == started);
+    assume (!div_wb_valid);
+    assume (!ldq_wb_valid);
+  end
+
+`ifdef FV_PROGRESS
+  // No stall source on the commit side
+  always @(*) begin
+    assume (!div_early_busy);
+  end
+`endif
+
+  // --------------------------------------------------------------------------
+  // Completion buffer shape
+  // --------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Valid entries equal tail minus head
+      assert (cb_count <= CB_CNT_W'(RDQ_CB_DEPTH));
+      assert (cb_tail == RDQ_CB_IDX_W'(cb_head + cb_count));
+      assert ($countones(cb_valid) == cb_count);
+
+      // The one-hot head is the decode of the binary head
+      assert (cb_head_onehot == RDQ_CB_DEPTH'(1) << cb_head);
+    end
+  end
+
+  for (genvar entry = 0; entry < RDQ_CB_DEPTH; entry++) begin : gen_shape
+    wire [RDQ_CB_IDX_W-1:0] place = RDQ_CB_IDX_W'(entry) - cb_head;
+
+    always @(posedge clk) begin
+      if (rst_n) begin
+        assert (cb_valid[entry] == (CB_CNT_W'(place) < cb_count));
+        assert (!cb_done[entry] || cb_valid[entry]);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Completion buffer
+  // --------------------------------------------------------------------------
+`ifdef FV_CB
+  logic [       SEQ_W-1:0] alloc_seq;
+  logic [       SEQ_W-1:0] commit_seq;
+  logic [       SEQ_W-1:0] entry_seq      [RDQ_CB_DEPTH];
+  logic [RDQ_CB_DEPTH-1:0] discarded;
+  logic                    trap_q;
+  logic                    commit_q;
+  logic [RDQ_CB_IDX_W-1:0] commit_index_q;
+
+  // Order model
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_seq  <= '0;
+      commit_seq <= '0;
+      discarded  <= '0;
+    end else begin
+      if (alloc) begin
+        alloc_seq          <= alloc_seq + 1'b1;
+        entry_seq[cb_tail] <= alloc_seq;
+        discarded[cb_tail] <= 1'b0;
+      end
+      if (trap) begin
+        commit_seq <= alloc_seq;
+        discarded  <= cb_valid & ~(RDQ_CB_DEPTH'(1) << cb_head);
+      end else if (commit) begin
+        commit_seq <= commit_seq + 1'b1;
+      end
+    end
+    trap_q         <= rst_n && trap;
+    commit_q       <= rst_n && commit;
+    commit_index_q <= cb_head;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Allocation and commit
+      assert (!alloc || !cb_valid[cb_tail]);
+      assert (!commit || (cb_valid[cb_head] && cb_done[cb_head]));
+      assert (!commit || entry_seq[cb_head] == commit_seq);
+      assert (!(alloc && trap));
+      assert (SEQ_W'(alloc_seq - commit_seq) == SEQ_W'(cb_count));
+
+      // A committed entry is free in the next cycle
+      assert (!commit_q || !cb_valid[commit_index_q]);
+
+      // Trap
+      assert (!trap_q || (cb_count == 0 && cb_valid == '0 && cb_head == cb_tail));
+      assert (!commit || !discarded[cb_head]);
+      assert ((discarded & cb_valid) == '0);
+    end
+  end
+
+  for (genvar entry = 0; entry < RDQ_CB_DEPTH; entry++) begin : gen_cb
+    wire [RDQ_CB_IDX_W-1:0] place = RDQ_CB_IDX_W'(entry) - cb_head;
+
+    always @(posedge clk) begin
+      if (rst_n) begin
+        assert (!cb_valid[entry] || entry_seq[entry] == SEQ_W'(commit_seq + place));
+      end
+    end
+  end
+`endif
+
+  // --------------------------------------------------------------------------
+  // Scoreboard
+  // --------------------------------------------------------------------------
+`ifdef FV_SB
+  logic                    race_q;
+  logic [   RDQ_REG_W-1:0] race_reg_q;
+  logic [RDQ_CB_IDX_W-1:0] race_index_q;
+
+  // Issue and commit on one register in one cycle
+  wire                 sb_set = u_dut.u_sb.sb_set;
+  wire                 sb_clear = u_dut.u_sb.sb_clear;
+  wire [RDQ_REG_W-1:0] sb_set_reg = u_dut.u_sb.sb_set_reg;
+  wire [RDQ_REG_W-1:0] sb_clear_reg = u_dut.u_sb.sb_clear_reg;
+
+  always @(posedge clk) begin
+    race_q       <= rst_n && sb_set && sb_clear && sb_set_reg == sb_clear_reg;
+    race_reg_q   <= sb_set_reg;
+    race_index_q <= u_dut.u_sb.sb_set_index;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (!race_q || (sb_pending[race_reg_q] &&
+          sb_producers[race_reg_q*RDQ_CB_IDX_W+:RDQ_CB_IDX_W] == race_index_q));
+    end
+  end
+
+  for (genvar entry = 0; entry < RDQ_CB_DEPTH; entry++) begin : gen_sb_entry
+    wire [   RDQ_REG_W-1:0] dst = cb_dst[entry*RDQ_REG_W+:RDQ_REG_W];
+    wire [RDQ_CB_IDX_W-1:0] producer = sb_producers[dst*RDQ_CB_IDX_W+:RDQ_CB_IDX_W];
+    wire                    writer = cb_valid[entry] && cb_write_reg[entry];
+
+    always @(posedge clk) begin
+      if (rst_n) begin
+        // A valid producer keeps its register pending
+        assert (!writer || sb_pending[dst]);
+
+        // and is the named producer or older than it
+        assert (!writer || producer == entry || age_of(entry) < age_of(producer));
+      end
+    end
+  end
+
+  for (genvar index = 0; index < RDQ_NREG; index++) begin : gen_sb_reg
+    wire [RDQ_CB_IDX_W-1:0] producer = sb_producers[index*RDQ_CB_IDX_W+:RDQ_CB_IDX_W];
+
+    // A pending register names a valid entry that writes it
+    always @(posedge clk) begin
+      if (rst_n) begin
+        assert (!sb_pending[index] || (cb_valid[producer] && cb_write_reg[producer] &&
+            cb_dst[producer*RDQ_REG_W+:RDQ_REG_W] == index));
+      end
+    end
+  end
+`endif
+
+  // --------------------------------------------------------------------------
+  // Progress
+  // --------------------------------------------------------------------------
+`ifdef FV_PROGRESS
+  logic             wait_q;
+  logic [AGE_W-1:0] entry_age[RDQ_CB_DEPTH];
+
+  wire              head_ready = cb_valid[cb_head] && cb_done[cb_head];
+
+  // A done head waits at most one cycle, for a full report queue to drain.
+  always @(posedge clk) begin
+    wait_q <= rst_n && head_ready && !commit && retire_ready;
+  end
+
+  always @(posedge clk) begin
+    for (int entry = 0; entry < RDQ_CB_DEPTH; entry++) begin
+      if (alloc && cb_tail == entry) begin
+        entry_age[entry] <= '0;
+      end else if (entry_age[entry] != '1) begin
+        entry_age[entry] <= entry_age[entry] + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (!(wait_q && head_ready && !commit));
+      assert (!wait_q || rq_count != RQ_CNT_W'(RDQ_RQ_DEPTH));
+      assert (rq_count <= RQ_CNT_W'(RDQ_RQ_DEPTH));
+    end
+  end
+
+  // An entry that is not done at allocation passes the pipeline, so it is
+  // done after RDQ_LAT_PIPE cycles.
+  for (genvar entry = 0; entry < RDQ_CB_DEPTH; entry++) begin : gen_age
+    always @(posedge clk) begin
+      if (rst_n) begin
+        assert (!cb_valid[entry] || entry_age[entry] < AGE_W'(RDQ_LAT_PIPE) || cb_done[entry]);
+      end
+    end
+
+    for (genvar stage = 0; stage < RDQ_LAT_PIPE; stage++) begin : gen_stage
+      always @(posedge clk) begin
+        if (rst_n) begin
+          assert (!(cb_valid[entry] && !cb_done[entry] && entry_age[entry] == stage) ||
+              (ctl_valid[stage] && ctl_index[stage*RDQ_CB_IDX_W+:RDQ_CB_IDX_W] == entry));
+        end
+      end
+    end
+  end
+`endif
+
+  // --------------------------------------------------------------------------
+  // Issue queue, buffer tags and report queue
+  // --------------------------------------------------------------------------
+`ifdef FV_QUEUE
+  // Issue queue against a reference of two entries
+  logic [IQ_W-1:0] iq_model[2];
+
+  wire iq_pop = alloc;
+
+  always @(posedge clk) begin
+    if (iq_pop) begin
+      iq_model[0] <= iq_model[1];
+    end
+    if (iq_push) begin
+      iq_model[iq_count-iq_pop] <= issue_fields;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (iq_count <= 2'(RDQ_IQ_DEPTH));
+      assert (!(iq_push && !iq_pop && iq_count == 2'(RDQ_IQ_DEPTH)));
+      assert (!(iq_pop && iq_count == 0));
+      assert (iq_count == 0 || iq_head == iq_model[0]);
+      assert (iq_count != 2 || iq_second == iq_model[1]);
+    end
+  end
+
+  // One allocation is watched from issue to commit.
+  logic                    cb_watching;
+  logic [RDQ_CB_IDX_W-1:0] cb_watch_index;
+  logic [   RDQ_TAG_W-1:0] cb_watch_tag;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cb_watching <= 1'b0;
+    end else if (trap) begin
+      cb_watching <= 1'b0;
+    end else if (cb_watching && commit && cb_head == cb_watch_index) begin
+      cb_watching <= 1'b0;
+    end else if (!cb_watching && alloc && watch_cb) begin
+      cb_watching    <= 1'b1;
+      cb_watch_index <= cb_tail;
+      cb_watch_tag   <= u_dut.iq_tag;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (!(cb_watching && commit && cb_head == cb_watch_index) ||
+          u_dut.cb_head_tag == cb_watch_tag);
+      assert (!cb_watching || (cb_valid[cb_watch_index] &&
+          cb_tag[cb_watch_index*RDQ_TAG_W+:RDQ_TAG_W] == cb_watch_tag));
+    end
+  end
+
+  // One report is watched from push to the retire port.
+  logic                    rq_watching;
+  logic [RDQ_RQ_IDX_W-1:0] rq_watch_ahead;
+  logic [RDQ_RQ_IDX_W-1:0] rq_watch_index;
+  logic [        RQ_W-1:0] rq_watch_report;
+
+  wire                     rq_push = commit;
+  wire                     rq_watch_out = rq_watching && rq_pop && rq_watch_ahead == 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rq_watching <= 1'b0;
+    end else if (rq_watching) begin
+      if (rq_watch_out) begin
+        rq_watching <= 1'b0;
+      end else if (rq_pop) begin
+        rq_watch_ahead <= rq_watch_ahead - 1'b1;
+      end
+    end else if (rq_push && watch_rq) begin
+      rq_watching     <= 1'b1;
+      rq_watch_ahead  <= RDQ_RQ_IDX_W'(rq_count - rq_pop);
+      rq_watch_index  <= rq_tail;
+      rq_watch_report <= rq_in;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (rq_count <= RQ_CNT_W'(RDQ_RQ_DEPTH));
+      assert (!(rq_push && rq_count == RQ_CNT_W'(RDQ_RQ_DEPTH)));
+      assert (!(rq_pop && rq_count == 0));
+      assert (rq_tail == RDQ_RQ_IDX_W'(rq_head + rq_count));
+      assert (!rq_watch_out || retire_fields == rq_watch_report);
+      assert (!rq_watching || RQ_CNT_W'(rq_watch_ahead) < rq_count);
+      assert (!rq_watching || rq_watch_index == RDQ_RQ_IDX_W'(rq_head + rq_watch_ahead));
+      assert (!rq_watching || rq_all[rq_watch_index*RQ_W+:RQ_W] == rq_watch_report);
+    end
+  end
+`endif
+
+  // --------------------------------------------------------------------------
+  // Reachability
+  // --------------------------------------------------------------------------
+`ifdef FV_COVER
+  logic trap_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      trap_seen <= 1'b0;
+    end else if (trap) begin
+      trap_seen <= 1'b1;
+    end
+  end
+
+  wire [RDQ_CB_IDX_W-1:0] clear_producer =
+      sb_producers[u_dut.u_sb.sb_clear_reg*RDQ_CB_IDX_W+:RDQ_CB_IDX_W];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cover (cb_count == CB_CNT_W'(RDQ_CB_DEPTH));
+      cover (alloc && commit);
+      cover (trap && cb_count >= 3);
+      cover (trap && iq_push);
+      cover (trap_seen && commit && !trap);
+      cover (u_dut.u_sb.sb_set && u_dut.u_sb.sb_clear &&
+          u_dut.u_sb.sb_set_reg == u_dut.u_sb.sb_clear_reg);
+      cover (u_dut.u_sb.sb_clear && !cb_head_onehot[clear_producer]);
+      cover (iq_count == 2'(RDQ_IQ_DEPTH));
+      cover (rq_watch_out && rq_count >= 3);
+      cover (cb_watching && commit && cb_head == cb_watch_index && cb_watch_index != 0);
+    end
+  end
+`endif
+
+endmodule

@@ -4,7 +4,8 @@ Rochava-DFPU is a decimal and binary quad-precision floating-point coprocessor
 in Verilog-2005, one instance per core, on the core clock at 425 MHz. The
 ports, encodings and numerics are specified in `doc/interface.rst`, the
 microarchitecture in `doc/architecture.rst`, the design review in
-`doc/design_review.rst` and the test plan in `doc/test_plan.rst`. Software uses the encodings in `sw/rdq_regs.h`.
+`doc/design_review.rst` and the test plan in `doc/test_plan.rst`. Software
+uses the encodings in `sw/rdq_regs.h`.
 
 ## Block diagram
 
@@ -92,6 +93,7 @@ that measured it. Synthesis figures are for the ASAP7 slow corner at
 | Clock, placed and routed per unit             | 425 MHz         | not run                                    | pnr         |
 | Line and branch coverage, all tests           | 90 %            | 97.2 % lines, 98.4 % branches              | coverage    |
 | Mutants caught of 30                          | 30 (2 waived)   | not run                                    | mutants     |
+| Completion buffer, scoreboard and queue proofs | every property proved | 4 proofs unbounded by induction, 1 cover run, at full size | formal |
 
 The latency and throughput lines are printed by `test_top_perf` and by the
 latency monitor of every top-level test as `LATENCY`, `INTERVAL` and
@@ -127,5 +129,5 @@ is not yet a CI step.
 make lint test elab
 ```
 
-`make synth` and `make coverage` run outside CI. `tools/README.rst` lists the
+`make synth`, `make coverage` and `make formal` run outside CI. `tools/README.rst` lists the
 tool that runs each step and its version.
