@@ -29,6 +29,12 @@ The compound adder and the rounder, and the unpack, align and pack units, also
 have unit testbenches whose expected values come from Python integer and
 decimal arithmetic or from the model, never from the RTL.
 
+The completion buffer, scoreboard, commit progress and queue order are also
+proved with SymbiYosys at full size (``make formal``, described in
+``dv/formal/README.rst``). Each proved property is written as a concurrent
+assertion in the bound checker as well. Line and branch coverage is measured
+under Verilator with the same testbenches (``make coverage``).
+
 2  Test Map
 ===========
 
