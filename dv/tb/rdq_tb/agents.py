@@ -150,15 +150,20 @@ class RetireMonitor:
 # Trap acknowledge
 # ----------------------------------------------------------------------------
 class TrapAckDriver:
+    MODES = ("report", "early", "mix")
+
     def __init__(self, dut, rng):
         self.rng = rng
         self.ack = dut.trap_ack
+        self.mode = "report"
         self.delay = (0, 6)
+        self.early_delay = (0, 4)
+        self.early_share = 0.5
         self.countdown = None
         self.stray = []
+        self.scheduled = set()
         self.driven = None
         self.pulse = False
-        self.real = False
 
     @property
     def outstanding(self):
@@ -167,24 +172,38 @@ class TrapAckDriver:
     def arm(self):
         self.countdown = self.rng.randint(*self.delay)
 
+    def taken(self):
+        """The bench has seen the live trap taken. Return True when the
+        acknowledge is armed now, ahead of the trap report."""
+        if self.mode not in self.MODES:
+            raise ValueError(f"unknown acknowledge mode {self.mode}")
+        if self.countdown is not None or self.mode == "report":
+            return False
+        if self.mode == "mix" and self.rng.random() >= self.early_share:
+            return False
+        self.countdown = self.rng.randint(*self.early_delay)
+        return True
+
     def clear(self):
         self.countdown = None
 
     def drive(self, cycle, trap_predicted):
-        """Pulse trap_ack after the armed delay. A stray pulse is sent only
-        while the model predicts no trap, because an early acknowledge of a
-        trap that is already taken would be honoured."""
+        """Pulse trap_ack when the armed delay runs out or at a scheduled
+        cycle. A stray pulse is sent only while the model predicts no trap,
+        because an early acknowledge of a trap that is already taken would
+        be honoured."""
         pulse = False
-        self.real = False
         if self.countdown is not None:
             if self.countdown == 0:
                 pulse = True
-                self.real = True
                 self.countdown = None
             else:
                 self.countdown -= 1
         elif self.stray and self.stray[0] <= cycle and not trap_predicted:
             self.stray.pop(0)
+            pulse = True
+        if cycle in self.scheduled:
+            self.scheduled.discard(cycle)
             pulse = True
         if pulse != self.driven:
             self.ack.value = int(pulse)

@@ -6,6 +6,8 @@ import logging
 import os
 import random
 import zlib
+from collections import deque
+from dataclasses import dataclass
 
 import cocotb
 from cocotb.clock import Clock
@@ -38,16 +40,45 @@ RANDOM_OPS = scaled("RDQ_RANDOM_OPS", 20000)
 
 
 async def open_bench(dut, name, gap=0.0, ready=1.0, ack_delay=(0, 6),
-                     random_input_cycles=0):
+                     random_input_cycles=0, ack_mode="report", early_delay=(0, 4)):
     """Bench with a seed fixed by the test name, out of reset and idle."""
     seed = int(os.environ.get("RDQ_SEED", zlib.crc32(name.encode())))
     bench = Bench(dut, seed)
     bench.issue.gap = gap
     bench.retire.ready_probability = ready
     bench.trap.delay = ack_delay
+    bench.trap.mode = ack_mode
+    bench.trap.early_delay = early_delay
     await bench.start(random_input_cycles=random_input_cycles)
     bench.log.info(f"SEED test={name} seed={seed}")
     return bench
+
+
+# ----------------------------------------------------------------------------
+# Trap record
+# ----------------------------------------------------------------------------
+@dataclass
+class TrapRecord:
+    """One predicted trap. The bench cannot see the cycle in which the block
+    takes a trap, so it keeps the last cycle that issue_ready showed no trap
+    outstanding and the first cycle that showed one."""
+    tag:              int
+    accepted:         int
+    clear_until:      int = None
+    outstanding_from: int = None
+    acked:            int = None
+    reported:         int = None
+    armed_early:      bool = False
+
+    @property
+    def taken(self):
+        if self.outstanding_from is None or self.clear_until != self.outstanding_from - 1:
+            return None
+        return self.clear_until
+
+    @property
+    def early(self):
+        return self.acked is not None and (self.reported is None or self.acked < self.reported)
 
 
 class Bench:
@@ -92,7 +123,10 @@ class Bench:
         self.report_cycles = []
         self.is_cycles = []
         self.trap_visible = None
-        self.trap_predicted = False
+        self.unexpected_trap = None
+        self.trap_records = deque()
+        self.trap_history = []
+        self.ack_log = []
         self.ready_due = None
         self.occupancy = 0
         self.idle_cycles = 0
@@ -160,10 +194,10 @@ class Bench:
         self.l1.reset()
         self.trap.clear()
         self.trap.pulse = False
-        self.trap.real = False
         self.retire.clear()
         self.trap_visible = None
-        self.trap_predicted = False
+        self.unexpected_trap = None
+        self.trap_records.clear()
         self.ready_due = None
         self.occupancy = 0
         self.idle_cycles = 0
@@ -231,7 +265,6 @@ class Bench:
                 self.dut.trap_ack.value = int(pulse)
                 self.trap.driven = pulse
             self.trap.pulse = False
-            self.trap.real = False
         else:
             self.trap.drive(self.cycle, self.trap_predicted)
 
@@ -269,7 +302,9 @@ class Bench:
             if TRACE:
                 self.log.info(f"cycle {cycle}: accept tag={tag} {instr.text()} -> {report}")
             if report is not None and report.trap:
-                self.trap_predicted = True
+                record = TrapRecord(tag, cycle)
+                self.trap_records.append(record)
+                self.trap_history.append(record)
             self.latency.accepted(op, instr, report is None)
             self.accept_cycles.append(cycle)
             if self.release_edge is not None and len(self.first_accept) < self.release_count:
@@ -277,23 +312,14 @@ class Bench:
             progress = True
 
         # Trap window
-        if self.trap_visible is not None and cycle > self.trap_visible and ready:
-            self.error(f"cycle {cycle}: issue_ready high while a trap report waits for trap_ack")
         if self.ready_due == cycle and not ready:
             self.error(f"cycle {cycle}: issue_ready still low in the cycle after trap_ack")
-
-        # A stray pulse goes to the block only, because at the edge that
-        # accepts a trapping operation the model would take it as the
-        # acknowledge of a trap that the block has not taken yet.
+        if self.unexpected_trap is not None and cycle > self.unexpected_trap and ready:
+            self.error(f"cycle {cycle}: issue_ready high while a trap report waits for trap_ack")
+        if not self.reset_low:
+            self._track_trap(cycle, ready, started)
         if self.trap.pulse:
-            if TRACE:
-                self.log.info(f"cycle {cycle}: trap_ack {'after trap' if self.trap.real else 'stray'}")
-            if self.trap.real:
-                self.model.trap_ack()
-                self.trap_visible = None
-                self.trap_predicted = False
-                self.ready_due = cycle + 1
-                self.occupancy = 0
+            self._judge_ack(cycle)
 
         # Retire port
         if self.reset_low:
@@ -303,18 +329,24 @@ class Bench:
         else:
             report, transferred = self.retire.sample(
                 lambda message: self.error(f"cycle {cycle}: {message}"))
-            if report is not None and report.trap and self.trap_visible is None \
-                    and not self.trap.outstanding:
-                self.trap_visible = cycle
+            waiting = self.scoreboard.expected
+            unexpected = (report is not None and report.trap
+                          and not (waiting and waiting[0][0].trap))
+            if unexpected and self.unexpected_trap is None and not self.trap.outstanding:
+                self.unexpected_trap = cycle
             if transferred:
                 if TRACE:
                     self.log.info(f"cycle {cycle}: report {report}")
                 expected = self.scoreboard.observe(report, cycle)
                 if expected is not None:
                     self.latency.reported(cycle, expected[0].tag, expected[1])
-                self.report_cycles.append(cycle)
-                if report.trap:
+                    if expected[0].trap:
+                        self._trap_reported(cycle)
+                # A trap that the model did not predict is acknowledged as
+                # well, so the run goes on and reports the later mismatches.
+                if unexpected and not self.trap.outstanding:
                     self.trap.arm()
+                self.report_cycles.append(cycle)
                 progress = True
 
         # Observation nets
@@ -375,6 +407,111 @@ class Bench:
                            f"and issue {'waiting' if self.issue.busy else 'idle'}")
 
     # ------------------------------------------------------------------------
+    # Trap tracking
+    # ------------------------------------------------------------------------
+    @property
+    def live_trap(self):
+        """The predicted trap that has not been acknowledged, if any."""
+        if self.trap_records and self.trap_records[-1].acked is None:
+            return self.trap_records[-1]
+        return None
+
+    @property
+    def trap_predicted(self):
+        return self.live_trap is not None
+
+    def _unreported_trap(self):
+        return next((record for record in self.trap_records if record.reported is None), None)
+
+    def _prune_traps(self):
+        records = self.trap_records
+        while records and records[0].acked is not None and records[0].reported is not None:
+            records.popleft()
+
+    def _track_trap(self, cycle, ready, started):
+        live = self.live_trap
+        if live is None:
+            return
+
+        # Issue port
+        # issue_ready is low only for a full issue queue or an outstanding
+        # trap, so a drop with fewer than two operations left shows the trap.
+        # The count is exact until the trap flushes the queue.
+        if ready:
+            if live.outstanding_from is not None:
+                self.error(f"cycle {cycle}: issue_ready high while the trap of tag {live.tag} "
+                           f"is outstanding (seen from cycle {live.outstanding_from})")
+            else:
+                live.clear_until = cycle
+        elif started and self.occupancy < 2 and live.outstanding_from is None:
+            self._trap_seen(live, cycle)
+
+        # Retire port
+        # The trap report is pushed when the trap is taken and offered at the
+        # earliest in the next cycle, in which the trap is outstanding.
+        offered = read(self.retire.valid) == 1 and read(self.retire.trap) == 1
+        waiting = self.scoreboard.expected
+        if offered and waiting and waiting[0][0].trap and self._unreported_trap() is live:
+            if live.outstanding_from is None:
+                if live.clear_until == cycle:
+                    self.error(f"cycle {cycle}: trap report of tag {live.tag} offered while "
+                               f"issue_ready is high")
+                self._trap_seen(live, cycle)
+            if self.trap_visible is None:
+                self.trap_visible = cycle
+
+    def _trap_seen(self, live, cycle):
+        live.outstanding_from = cycle
+        if self.trap.taken():
+            live.armed_early = True
+        if TRACE:
+            self.log.info(f"cycle {cycle}: trap of tag {live.tag} outstanding"
+                          f"{', acknowledge armed' if live.armed_early else ''}")
+
+    def _judge_ack(self, cycle):
+        """Decide whether the pulse of this cycle acknowledges a trap. Only an
+        honoured pulse reaches the model."""
+        live = self.live_trap
+        if live is None and self.unexpected_trap is not None:
+            verdict = "unexpected"
+        elif live is None:
+            verdict = "ignored"
+        elif live.outstanding_from is not None:
+            verdict = "honoured"
+        elif live.clear_until == cycle:
+            verdict = "ignored"
+        else:
+            verdict = "unknown"
+            self.error(f"cycle {cycle}: trap_ack cannot be judged, issue_ready is low with "
+                       f"{self.occupancy} operations in the issue queue and trap of tag "
+                       f"{live.tag} not yet seen")
+        self.ack_log.append((cycle, verdict, live))
+        if TRACE:
+            self.log.info(f"cycle {cycle}: trap_ack {verdict}")
+        if verdict == "unexpected":
+            self.unexpected_trap = None
+            self.ready_due = cycle + 1
+            self.occupancy = 0
+        if verdict != "honoured":
+            return
+        self.model.trap_ack()
+        live.acked = cycle
+        self.trap.clear()
+        self.trap_visible = None
+        self.ready_due = cycle + 1
+        self.occupancy = 0
+        self._prune_traps()
+
+    def _trap_reported(self, cycle):
+        record = self._unreported_trap()
+        if record is None:
+            return
+        record.reported = cycle
+        if record.acked is None and not self.trap.outstanding:
+            self.trap.arm()
+        self._prune_traps()
+
+    # ------------------------------------------------------------------------
     # Test helpers
     # ------------------------------------------------------------------------
     async def wait_cycles(self, count):
@@ -389,7 +526,7 @@ class Bench:
     @property
     def quiet(self):
         return (not self.issue.busy and not self.scoreboard.expected
-                and not self.trap.outstanding and self.trap_visible is None
+                and not self.trap.outstanding and self.live_trap is None
                 and self.reset_plan is None)
 
     async def drain(self, settle=40):
