@@ -86,8 +86,10 @@ in ``make test``.
        ``test_illegal_no_result_write``)
      -
    * - Traps and acknowledge
-     - ``test_top_trap``, ``test_top_random`` (``test_random_traps``)
-     - ``issue_valid`` held through the trap
+     - ``test_top_trap``, ``test_top_early_ack``, ``test_top_random``
+       (``test_random_traps``)
+     - ``issue_valid`` held through the trap, acknowledge before the trap
+       report leaves
    * - Reset
      - ``test_top_reset``, and ``test_top_basic`` and ``test_top_reset``
        again from a random start state

@@ -111,8 +111,6 @@ is not yet a CI step.
   (`test_trap_underflow`, `test_trap_divide_by_zero`, `test_foldown_clamp`).
   They need MUL, DIV and SCALEB, which are not built. Add and subtract can
   never raise underflow or divide-by-zero or need a fold-down.
-- An acknowledge that arrives after a trap is taken but before its report has
-  left the retire port is specified but not tested.
 - Coverage is below 90 % in `rdq_iss_dec.v`, `rdq_iss_slot.v`,
   `rdq_iss_cb.v` and `rdq_rf.v`, on logic for the units that are not built
   (multiplier slot, divide and load write-back, register write port 1).
