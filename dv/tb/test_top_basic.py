@@ -2,9 +2,9 @@
 # test_top_basic.py : moves, control register and illegal encodings
 # ============================================================================
 
-import random
-
 import cocotb
+
+from rdq_model.seeding import seeded
 
 from rdq_tb.bench import open_bench
 from rdq_tb.encodings import (FMT, NREG, NX, OP, OPCODE_NAMES, RM,
@@ -47,7 +47,7 @@ async def test_observation_nets(dut):
 @cocotb.test()
 async def test_host_moves(dut):
     bench = await open_bench(dut, "test_host_moves", gap=0.3, ready=0.5)
-    rng = random.Random(11)
+    rng = seeded("test_host_moves")
     program = []
     for reg in range(NREG):
         program += move_in(reg, rng.getrandbits(128), high_first=reg % 2 == 1)
@@ -94,7 +94,7 @@ async def test_half_move_merge(dut):
 @cocotb.test()
 async def test_control_register(dut):
     bench = await open_bench(dut, "test_control_register", gap=0.2, ready=0.7)
-    rng = random.Random(5)
+    rng = seeded("test_control_register")
     program = []
     for mode in range(5):
         program.append(write_control(control_value(0, rng.getrandbits(5), mode)
@@ -151,7 +151,7 @@ async def test_illegal_encodings(dut):
     operations, rounding attributes 5 and 6 and illegal WRCR values trap
     with ILL, write nothing and discard the operations behind them."""
     bench = await open_bench(dut, "test_illegal_encodings", ready=0.7, ack_delay=(0, 10))
-    rng = random.Random(3)
+    rng = seeded("test_illegal_encodings")
     setup = []
     for reg in range(8):
         setup += move_in(reg, rng.getrandbits(128))
@@ -212,7 +212,7 @@ async def test_no_memory_request(dut):
     bench = await open_bench(dut, "test_no_memory_request", gap=0.1, ready=0.8)
     bench.l1.ready_probability = 0.5
     bench.l1.stray_probability = 0.2
-    rng = random.Random(9)
+    rng = seeded("test_no_memory_request")
     program = []
     for reg in range(16):
         program += move_in(reg, rng.getrandbits(128))

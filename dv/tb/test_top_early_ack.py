@@ -2,9 +2,9 @@
 # test_top_early_ack.py : trap acknowledged before its report
 # ============================================================================
 
-import random
-
 import cocotb
+
+from rdq_model.seeding import seeded
 
 from rdq_tb.bench import RANDOM_OPS, open_bench
 from rdq_tb.encodings import FMT, NX, OP, RM, control_value
@@ -177,7 +177,7 @@ async def test_early_ack_random(dut):
     retire stops that keep trap reports waiting."""
     name = "test_early_ack_random"
     bench = await open_bench(dut, name, gap=0.1, ready=0.6, ack_delay=(0, 12), ack_mode="mix")
-    rng = random.Random(name)
+    rng = seeded(name)
     mix = StreamMix(dependent=0.4, reload=0.1, control_write=0.05, trap_enable=0.7,
                     illegal=0.01)
     stream = RandomStream(rng, mix)
@@ -189,7 +189,12 @@ async def test_early_ack_random(dut):
         bench.trap.early_delay = rng.choice(((0, 0), (0, 3), (2, 12)))
         bench.trap.delay = rng.choice(((0, 0), (0, 6), (4, 20)))
         bench.issue.gap = rng.choice((0.0, 0.0, 0.1, 0.3))
-        duty = rng.choice((0.2, 0.6, 1.0))
+        # An early acknowledge needs the trap report to wait, so segments
+        # that acknowledge early keep retire ready low most of the time.
+        if bench.trap.mode == "report":
+            duty = rng.choice((0.2, 0.6, 1.0))
+        else:
+            duty = rng.choice((0.1, 0.2, 0.3))
         bench.retire.ready_probability = duty
         modes.append(bench.trap.mode)
         chunk = stream.take(min(150, total - sent))

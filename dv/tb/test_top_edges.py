@@ -2,9 +2,9 @@
 # test_top_edges.py : alignment and rounding window edges of add and subtract
 # ============================================================================
 
-import random
-
 import cocotb
+
+from rdq_model.seeding import seeded
 
 from rdq_tb.bench import open_bench
 from rdq_tb.encodings import FMT, OP, RM, control_value
@@ -279,7 +279,7 @@ async def test_decimal_shift_boundaries(dut):
     """Exponent differences 0, 1, 2, lzc-1, lzc, lzc+1 of the larger-exponent
     operand and right shifts up to P+3, across the 36-digit window edge and
     past 255, in both decimal formats with both effective operations."""
-    rng = random.Random("test_decimal_shift_boundaries")
+    rng = seeded("test_decimal_shift_boundaries")
     cases = []
     for fmt, form in DECIMAL_FORMS:
         digits = form.digits
@@ -307,7 +307,7 @@ async def test_decimal_zero_operands(dut):
     """A zero larger-exponent operand with differences up to the whole
     exponent range, so the other operand must come back exactly, and a zero
     smaller-exponent operand around the left shift limit."""
-    rng = random.Random("test_decimal_zero_operands")
+    rng = seeded("test_decimal_zero_operands")
     cases = []
     for fmt, form in DECIMAL_FORMS:
         span = form.qmax - form.qmin
@@ -371,7 +371,7 @@ async def test_decimal_cancellation_ties(dut):
     sticky and addition carries, with ties and round digits 4, 5 and 6.
     Results of P and P+1 digits and full cancellation with exponents that
     differ complete the set."""
-    rng = random.Random("test_decimal_cancellation_ties")
+    rng = seeded("test_decimal_cancellation_ties")
     cases = []
     for fmt, form in DECIMAL_FORMS:
         digits = form.digits
@@ -425,7 +425,7 @@ async def test_decimal_exponent_limits(dut):
     """Sums at qmax that overflow or stay just finite under every attribute,
     and sums of operands at or near qmin whose results are subnormal or
     shortened toward qmin."""
-    rng = random.Random("test_decimal_exponent_limits")
+    rng = seeded("test_decimal_exponent_limits")
     cases = []
     for fmt, form in DECIMAL_FORMS:
         digits = form.digits
@@ -497,7 +497,7 @@ async def test_decimal_noncanonical_shifts(dut):
     """Every non-canonical declet in the low, middle and top declet of either
     operand, and large coefficients in the 8/9 combination form, through
     the alignment boundaries."""
-    rng = random.Random("test_decimal_noncanonical_shifts")
+    rng = seeded("test_decimal_noncanonical_shifts")
     cases = []
     for fmt, form in DECIMAL_FORMS:
         digits = form.digits
@@ -540,7 +540,7 @@ async def test_binary_shift_boundaries(dut):
     """Exponent differences 0 to 4, around the first sticky bit, 112 to 116,
     140 to 146 and far beyond, with significands that are powers of two,
     all ones, half patterns and random, both effective operations."""
-    rng = random.Random("test_binary_shift_boundaries")
+    rng = seeded("test_binary_shift_boundaries")
     cases = []
     for shift in BINARY_SHIFTS:
         for index in range(8):
@@ -590,7 +590,7 @@ async def test_binary_cancellation_depth(dut):
     """Massive cancellation to every leading-zero count, on a middle
     exponent and at the bottom where the result turns subnormal or lands
     exactly in the 2^emin binade, with exponent differences 0 and 1."""
-    rng = random.Random("test_binary_cancellation_depth")
+    rng = seeded("test_binary_cancellation_depth")
     cases = []
     for depth in range(0, 114):
         for shift in (0, 1):
@@ -635,7 +635,7 @@ async def test_binary_subnormal_edges(dut):
     """Subnormal sums that carry into the normal range, normal differences
     that fall below it, and the first exponents at which a subnormal
     addend can round, under every attribute."""
-    rng = random.Random("test_binary_subnormal_edges")
+    rng = seeded("test_binary_subnormal_edges")
     cases = []
     index = 0
     for _ in range(30):
@@ -805,7 +805,7 @@ async def test_dependent_edge_chains(dut):
     each result forwarded into the next, with the intermediate results kept
     in their own registers and read back."""
     bench = await open_bench(dut, "test_dependent_edge_chains", gap=0.0, ready=1.0)
-    rng = random.Random("test_dependent_edge_chains")
+    rng = seeded("test_dependent_edge_chains")
     for round_index in range(4):
         for fmt in (FMT.D64, FMT.D128, FMT.B128):
             program = []
@@ -858,7 +858,7 @@ async def test_independent_edge_stream(dut):
     """Independent edge operations of mixed formats offered every cycle,
     every result read back before its register is reused."""
     bench = await open_bench(dut, "test_independent_edge_stream", gap=0.0, ready=1.0)
-    rng = random.Random("test_independent_edge_stream")
+    rng = seeded("test_independent_edge_stream")
     named = stream_operands(rng)
     program = []
     for reg, (_, value) in enumerate(named):
@@ -924,7 +924,7 @@ async def test_random_boundaries(dut):
     """Random operands drawn around the alignment boundaries of all three
     formats, with random attributes, under issue gaps and retire
     backpressure."""
-    rng = random.Random("test_random_boundaries")
+    rng = seeded("test_random_boundaries")
     cases = []
     while len(cases) < 1200:
         case = random_boundary_case(rng)

@@ -2,14 +2,11 @@
 # test_top_ordering.py : hazards, backpressure, traps and reset ordering
 # ============================================================================
 
-import os
-import random
-import zlib
-
 import cocotb
 from cocotb.triggers import ReadOnly
 
 from rdq_model import Model, Op
+from rdq_model.seeding import run_seed, seed_key, seed_origin, seeded
 
 from rdq_tb.agents import read
 from rdq_tb.bench import CLOCK_PERIOD_PS, RESET_TO_READY, Bench
@@ -51,10 +48,6 @@ READS = {OP.ADD: ("src0", "src1"), OP.SUB: ("src0", "src1"),
          OP.MVHL: ("dst",), OP.MVHH: ("dst",),
          OP.MVRL: ("src0",), OP.MVRH: ("src0",)}
 WRITES = {OP.ADD, OP.SUB, OP.MVHL, OP.MVHH}
-
-
-def named_seed(name):
-    return int(os.environ.get("RDQ_SEED", zlib.crc32(name.encode())))
 
 
 # ----------------------------------------------------------------------------
@@ -132,13 +125,12 @@ class OrderBench(Bench):
 
 
 async def open_order_bench(dut, name, gap=0.0, ready=1.0, ack_delay=(0, 6)):
-    seed = named_seed(name)
-    bench = OrderBench(dut, seed)
+    bench = OrderBench(dut, seed_key(f"{name}/bench"))
     bench.issue.gap = gap
     bench.retire.ready_probability = ready
     bench.trap.delay = ack_delay
     await bench.start()
-    bench.log.info(f"SEED test={name} seed={seed}")
+    bench.log.info(f"SEED test={name} run={run_seed()} from={seed_origin()}")
     return bench
 
 
@@ -566,7 +558,7 @@ async def test_report_queue_full(dut):
     and the issue queue are full, then released in bursts. No report is
     lost, repeated or reordered and issue resumes."""
     bench = await open_order_bench(dut, "test_report_queue_full")
-    rng = random.Random(41)
+    rng = seeded("test_report_queue_full")
     await bench.run(constants())
     capacity = REPORT_DEPTH + BUFFER_DEPTH + QUEUE_DEPTH
     for round_index in range(3):
@@ -592,7 +584,7 @@ async def test_buffer_full_dependent_chain(dut):
     dependent chain and then with independent writers that a chain behind
     them reads, and the chains continue as the block drains."""
     bench = await open_order_bench(dut, "test_buffer_full_dependent_chain")
-    rng = random.Random(43)
+    rng = seeded("test_buffer_full_dependent_chain")
     await bench.run(constants())
 
     # Chain through one register
@@ -631,7 +623,7 @@ async def test_trap_report_queue_nearly_full(dut):
     report queue one short of full, full, and with its own entry stuck in
     the buffer."""
     bench = await open_order_bench(dut, "test_trap_report_queue_nearly_full", ack_delay=(0, 5))
-    rng = random.Random(47)
+    rng = seeded("test_trap_report_queue_nearly_full")
     await bench.run(constants() + [write_control(control_value(NX | OF, 0, RM.RNE))])
     traps = bench.scoreboard.traps
     for round_index, fill in enumerate((56, 60, 62, 63, 64, 65, 66, 70, 78)):
@@ -654,7 +646,7 @@ async def test_trap_buffer_full_of_younger(dut):
     behind a full report queue. Every younger operation in the buffer and
     the issue queue is discarded when the queue drains."""
     bench = await open_order_bench(dut, "test_trap_buffer_full_of_younger", ack_delay=(2, 6))
-    rng = random.Random(53)
+    rng = seeded("test_trap_buffer_full_of_younger")
     await bench.run(constants() + [write_control(control_value(NX | OF | NV, 0, RM.RNE))])
     for round_index, older_count in enumerate((0, 0, 5, 14)):
         await top_up_report_queue(bench)
@@ -681,7 +673,7 @@ async def test_trap_consecutive(dut):
     once or after a delay, so the first operation after each acknowledge
     traps again."""
     bench = await open_order_bench(dut, "test_trap_consecutive", ack_delay=(0, 0))
-    rng = random.Random(59)
+    rng = seeded("test_trap_consecutive")
     enables = control_value(NX | OF | NV, 0, RM.RNE)
     await bench.run(constants() + [write_control(enables)])
     kinds = (lambda: inexact(7), lambda: overflow(7), lambda: invalid(7), illegal)
@@ -868,7 +860,7 @@ async def test_reset_around_trap(dut):
     operation to a few cycles after its trap_ack, at a different point
     inside the period each time."""
     bench = await open_order_bench(dut, "test_reset_around_trap", ack_delay=(3, 3))
-    rng = random.Random(61)
+    rng = seeded("test_reset_around_trap")
     await bench.run(constants())
 
     # Timing of one undisturbed round
@@ -910,7 +902,7 @@ async def test_reset_report_queue_full(dut):
     retire_ready low. No report survives: retire_valid stays low after the
     release until new work commits."""
     bench = await open_order_bench(dut, "test_reset_report_queue_full")
-    rng = random.Random(67)
+    rng = seeded("test_reset_report_queue_full")
     await bench.run(constants())
     for round_index in range(3):
         await saturate(bench, mixed_stream(rng, 100))
@@ -935,7 +927,7 @@ async def test_access_first_cycle_after_reset(dut):
     reader waits in IS. The first operations after the release read the
     reset values and must not wait for the lost producer."""
     bench = await open_order_bench(dut, "test_access_first_cycle_after_reset")
-    rng = random.Random(71)
+    rng = seeded("test_access_first_cycle_after_reset")
     for offset in range(PIPE_LATENCY + 5):
         await bench.run(constants() + [write_control(control_value(NX, 0x1F, RM.RUP))], settle=4)
         bench.push([arith(OP.ADD, FMT.D128, RM.RNE, BASE, STEP, 7, note="lost producer"),
@@ -1034,7 +1026,7 @@ class PoolStream:
 
 async def pool_run(dut, name, traps, segments):
     bench = await open_order_bench(dut, name, ack_delay=(0, 10))
-    rng = random.Random(named_seed(name))
+    rng = seeded(name)
     stream = PoolStream(rng, traps)
     setup = []
     for reg in POOL:

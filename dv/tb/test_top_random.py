@@ -1,10 +1,10 @@
 # ============================================================================
-# test_top_random.py : constrained random streams on fixed seeds
+# test_top_random.py : constrained random streams
 # ============================================================================
 
-import random
-
 import cocotb
+
+from rdq_model.seeding import seeded
 
 from rdq_tb.bench import RANDOM_OPS, open_bench
 from rdq_tb.encodings import FMT
@@ -13,7 +13,7 @@ from rdq_tb.program import RandomStream, StreamMix
 
 async def random_run(dut, name, mix, gap, ready, share, ack_delay=(0, 8)):
     bench = await open_bench(dut, name, gap=gap, ready=ready, ack_delay=ack_delay)
-    rng = random.Random(name)
+    rng = seeded(name)
     stream = RandomStream(rng, mix)
     total = max(50, int(RANDOM_OPS * share))
     sent = 0

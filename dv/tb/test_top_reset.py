@@ -2,9 +2,9 @@
 # test_top_reset.py : reset under traffic and the first cycles after it
 # ============================================================================
 
-import random
-
 import cocotb
+
+from rdq_model.seeding import seeded
 
 from rdq_tb.bench import CLOCK_PERIOD_PS, RANDOM_OPS, RESET_TO_READY, open_bench
 from rdq_tb.encodings import FMT, OF, OP, RM, control_value
@@ -25,7 +25,7 @@ async def test_reset_mid_traffic(dut):
     at random points inside the clock period. Everything in flight is lost,
     registers and control register return to 0, and traffic restarts."""
     bench = await open_bench(dut, "test_reset_mid_traffic", gap=0.2, ready=0.6, ack_delay=(0, 8))
-    rng = random.Random(23)
+    rng = seeded("test_reset_mid_traffic")
     stream = RandomStream(rng, StreamMix(trap_enable=0.3, control_write=0.03))
     rounds = max(2, RANDOM_OPS // 1000)
     for _ in range(rounds):
@@ -46,7 +46,7 @@ async def test_first_cycle_after_reset(dut):
     release: it is first accepted in the second cycle after the internal
     reset ends, and every accepted operation retires."""
     bench = await open_bench(dut, "test_first_cycle_after_reset", gap=0.0, ready=1.0)
-    rng = random.Random(29)
+    rng = seeded("test_first_cycle_after_reset")
     for round_index in range(4):
         program = move_in(1, decimal_finite(D64, 0, 7, 0))
         program += [arith(OP.ADD, FMT.D64, RM.RNE, 1, 1, 2 + index) for index in range(20)]
@@ -92,7 +92,7 @@ async def test_random_initial_state(dut):
     other reset."""
     bench = await open_bench(dut, "test_random_initial_state", gap=0.1, ready=0.7,
                              random_input_cycles=25)
-    rng = random.Random(31)
+    rng = seeded("test_random_initial_state")
     stream = RandomStream(rng, StreamMix(trap_enable=0.2))
     bench.push(stream.take(300))
     await bench.finish()

@@ -2,9 +2,9 @@
 # test_top_trap.py : precise traps, cause priority and acknowledge
 # ============================================================================
 
-import random
-
 import cocotb
+
+from rdq_model.seeding import seeded
 
 from rdq_tb.bench import open_bench
 from rdq_tb.encodings import DZ, FMT, NV, NX, OF, OP, RM, UF, CAUSE, control_value
@@ -55,7 +55,7 @@ async def trap_sequence(dut, name, enables, trapping, expect_cause, ack_delay=(0
     """Older operations, the trapping one, younger ones offered with
     issue_valid held high, then the acknowledge and more work."""
     bench = await open_bench(dut, name, gap=0.0, ready=ready, ack_delay=ack_delay)
-    rng = random.Random(name)
+    rng = seeded(name)
     program = operand_setup()
     program.append(write_control(control_value(enables, 0, RM.RNE)))
     program += [arith(OP.ADD, FMT.D64, RM.RNE, ONE, ONE, 10, note="older")]
@@ -195,7 +195,7 @@ async def test_trap_ack_without_trap(dut):
         program.append(arith(OP.ADD, FMT.D64, RM.RNE, ONE, index % 8, 16 + index % 16))
     program.append(write_control(control_value(NX, 0, RM.RNE)))
     program.append(inexact(12))
-    program += younger_ops(random.Random(1), 8)
+    program += younger_ops(seeded("test_trap_ack_without_trap"), 8)
     program.append(arith(OP.ADD, FMT.D64, RM.RNE, ONE, ONE, 13))
     await bench.run(program)
     assert not bench.trap.stray, "stray acknowledges were not all sent"
@@ -207,7 +207,7 @@ async def test_trap_repeated(dut):
     """Many traps in a row, each acknowledged after a random delay, with
     random gaps and backpressure."""
     bench = await open_bench(dut, "test_trap_repeated", gap=0.3, ready=0.5, ack_delay=(0, 9))
-    rng = random.Random(17)
+    rng = seeded("test_trap_repeated")
     program = operand_setup()
     program.append(write_control(control_value(NX | OF | NV, 0, RM.RNE)))
     for _ in range(25):

@@ -5,7 +5,6 @@
 import logging
 import os
 import random
-import zlib
 from collections import deque
 from dataclasses import dataclass
 
@@ -14,6 +13,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from rdq_model import Model
+from rdq_model.seeding import run_seed, seed_key, seed_origin
 
 from .agents import IssueDriver, L1Model, RetireMonitor, TrapAckDriver, read, read_bytes
 from .checkers import LatencyMonitor, Scoreboard, producer_text
@@ -41,16 +41,15 @@ RANDOM_OPS = scaled("RDQ_RANDOM_OPS", 20000)
 
 async def open_bench(dut, name, gap=0.0, ready=1.0, ack_delay=(0, 6),
                      random_input_cycles=0, ack_mode="report", early_delay=(0, 4)):
-    """Bench with a seed fixed by the test name, out of reset and idle."""
-    seed = int(os.environ.get("RDQ_SEED", zlib.crc32(name.encode())))
-    bench = Bench(dut, seed)
+    """Bench seeded from the test name and the run seed, out of reset and idle."""
+    bench = Bench(dut, seed_key(f"{name}/bench"))
     bench.issue.gap = gap
     bench.retire.ready_probability = ready
     bench.trap.delay = ack_delay
     bench.trap.mode = ack_mode
     bench.trap.early_delay = early_delay
     await bench.start(random_input_cycles=random_input_cycles)
-    bench.log.info(f"SEED test={name} seed={seed}")
+    bench.log.info(f"SEED test={name} run={run_seed()} from={seed_origin()}")
     return bench
 
 

@@ -2,8 +2,6 @@
 # test_add.py : unit testbench for the compound adder
 # ============================================================================
 
-import random
-
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
@@ -29,6 +27,7 @@ from addref import (
     round_position,
     to_bcd,
 )
+from rdq_model.seeding import seeded
 
 LATENCY = 2
 ALL_RM = (RNE, RTZ, RUP, RDN, RNA)
@@ -222,7 +221,7 @@ async def test_carry_ripple(dut):
 async def test_random_candidates(dut):
     """H0, H1 and HC against integers for random operands in both radixes."""
     await start(dut)
-    rng = random.Random(11)
+    rng = seeded("test_random_candidates", dut._log)
     ops = []
     for _ in range(3000):
         fmt = rng.choice((FMT_D64, FMT_D128, FMT_B128))
@@ -242,7 +241,7 @@ async def test_random_candidates(dut):
 async def test_injection_positions(dut):
     """Every round position and attribute, through the subnormal position."""
     await start(dut)
-    rng = random.Random(12)
+    rng = seeded("test_injection_positions", dut._log)
     ops = []
     for fmt, top in ((FMT_D128, DIGITS - 1), (FMT_D64, DIGITS - 1), (FMT_B128, W - 1)):
         lowest = {FMT_D128: -6176, FMT_D64: -398, FMT_B128: 1 - 16383 - 112}[fmt]
@@ -266,7 +265,7 @@ async def test_injection_positions(dut):
 async def test_end_around_carry(dut):
     """Subtraction with |X| < |Y|, |X| = |Y| and |X| > |Y| without a shift."""
     await start(dut)
-    rng = random.Random(13)
+    rng = seeded("test_end_around_carry", dut._log)
     ops = []
     for _ in range(600):
         fmt = rng.choice((FMT_D64, FMT_D128, FMT_B128))
@@ -297,7 +296,7 @@ async def test_end_around_carry(dut):
 async def test_multiplier_input(dut):
     """Carry-save pair with carry in and sticky, both radixes, every attribute."""
     await start(dut)
-    rng = random.Random(14)
+    rng = seeded("test_multiplier_input", dut._log)
     ops = []
     for _ in range(1500):
         fmt = rng.choice((FMT_D64, FMT_D128, FMT_B128))

@@ -2,7 +2,6 @@
 # test_aln.py : unit testbench for the swap and align stages
 # ============================================================================
 
-import random
 import re
 from collections import Counter, deque
 from dataclasses import dataclass
@@ -12,6 +11,8 @@ from pathlib import Path
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
+
+from rdq_model.seeding import seeded
 
 # ----------------------------------------------------------------------------
 # Encodings from the shared include
@@ -551,7 +552,26 @@ def refresh_dec(fmt, op):
     return op
 
 
+# A few random binary pairs hold a zero, because the other modes almost never
+# make a zero the smaller-exponent operand.
+ZERO_SHARE = 0.04
+
+
+def bin_zero(sign):
+    return Operand(sign, CL_ZERO, 0, 1, BIN_P)
+
+
+def bin_zero_pair(rng):
+    """A signed zero against a finite operand at the same or a larger exponent."""
+    dist = rng.choice([0, 1, rng.randint(2, 200), rng.randint(0, B128_EMAXB - 1)])
+    zero = bin_zero(rng.randint(0, 1))
+    other = bin_finite(rng, exp=1 + dist)
+    return (other, zero) if rng.random() < 0.5 else (zero, other)
+
+
 def bin_pair(rng):
+    if rng.random() < ZERO_SHARE:
+        return bin_zero_pair(rng)
     mode = rng.choice(["equal", "small", "near_p", "window_edge", "beyond", "huge", "subnormal"])
     if mode == "subnormal":
         a, b = bin_finite(rng, exp=1), bin_finite(rng, exp=rng.choice([1, 2, 3, 50, 113, 200]))
@@ -703,7 +723,7 @@ CORE_TAGS = [
 # ----------------------------------------------------------------------------
 @cocotb.test()
 async def test_directed(dut):
-    rng = random.Random(11)
+    rng = seeded("test_directed", dut._log)
     await reset(dut, rng)
     slots = directed_dec(FMT_D128) + directed_dec(FMT_D64) + directed_bin()
     checker = await run_stream(dut, slots, rng)
@@ -712,7 +732,7 @@ async def test_directed(dut):
 
 @cocotb.test()
 async def test_random_decimal128(dut):
-    rng = random.Random(1280)
+    rng = seeded("test_random_decimal128", dut._log)
     await reset(dut, rng)
     slots = [random_slot(rng, FMT_D128, lambda r: dec_pair(r, FMT_D128)) for _ in range(3000)]
     checker = await run_stream(dut, slots, rng)
@@ -721,7 +741,7 @@ async def test_random_decimal128(dut):
 
 @cocotb.test()
 async def test_random_decimal64(dut):
-    rng = random.Random(640)
+    rng = seeded("test_random_decimal64", dut._log)
     await reset(dut, rng)
     slots = [random_slot(rng, FMT_D64, lambda r: dec_pair(r, FMT_D64)) for _ in range(2000)]
     checker = await run_stream(dut, slots, rng)
@@ -730,7 +750,7 @@ async def test_random_decimal64(dut):
 
 @cocotb.test()
 async def test_random_binary128(dut):
-    rng = random.Random(1281)
+    rng = seeded("test_random_binary128", dut._log)
     await reset(dut, rng)
     slots = [random_slot(rng, FMT_B128, bin_pair) for _ in range(3000)]
     checker = await run_stream(dut, slots, rng)
@@ -738,8 +758,33 @@ async def test_random_binary128(dut):
 
 
 @cocotb.test()
+async def test_binary_zero_smaller(dut):
+    """A binary128 zero against a normal operand at distances up to the
+    largest, in both orders and all signs, with bubbles between the slots."""
+    rng = seeded("test_binary_zero_smaller", dut._log)
+    await reset(dut, rng)
+    one = 1 << (BIN_P - 1)
+    full = (1 << BIN_P) - 1
+    significands = (one, full, one | rng.getrandbits(BIN_P - 1))
+    slots = []
+    for dist in (0, 1, 112, 113, 148, 149, 300, B128_EMAXB - 1):
+        for sig in significands:
+            for zero_sign in (0, 1):
+                for other_sign in (0, 1):
+                    zero = bin_zero(zero_sign)
+                    other = Operand(other_sign, CL_NORM, sig, 1 + dist, 0)
+                    for a, b in ((other, zero), (zero, other)):
+                        for opcode in (OP_ADD, OP_SUB):
+                            slots.append(Slot(1, opcode, FMT_B128, a, b))
+                            slots += [bubble(rng) for _ in range(rng.randint(0, 2))]
+    checker = await run_stream(dut, slots, rng)
+    report(dut, checker, ["y_zero", "x_is_op0", "x_is_op1", "equal", "r_zero", "r_past_window",
+                          "r_saturated", "exact", "effective_sub", "effective_add", "bubble"])
+
+
+@cocotb.test()
 async def test_sticky_edges(dut):
-    rng = random.Random(77)
+    rng = seeded("test_sticky_edges", dut._log)
     await reset(dut, rng)
     slots = []
     for _ in range(1500):
@@ -752,7 +797,7 @@ async def test_sticky_edges(dut):
 
 @cocotb.test()
 async def test_specials(dut):
-    rng = random.Random(5)
+    rng = seeded("test_specials", dut._log)
     await reset(dut, rng)
     slots = []
     for fmt in (FMT_D64, FMT_D128, FMT_B128):
@@ -763,7 +808,7 @@ async def test_specials(dut):
 
 @cocotb.test()
 async def test_mixed_formats(dut):
-    rng = random.Random(2024)
+    rng = seeded("test_mixed_formats", dut._log)
     await reset(dut, rng)
     sources = {
         FMT_D64: lambda r: dec_pair(r, FMT_D64),

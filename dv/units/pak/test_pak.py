@@ -6,13 +6,13 @@
 # checked against the exact value of the fields.
 
 import decimal
-import random
 from fractions import Fraction
 
 import cocotb
 from cocotb.triggers import Timer
 
 from rdq_model import binfmt, decfmt, dpd
+from rdq_model.seeding import seeded
 
 # -----------------------------------------------------------------------------
 # Encodings
@@ -130,7 +130,7 @@ async def test_known_encodings(dut):
 async def test_decimal_round_trip(dut):
     """Random finite decimal values through pack and back to Python Decimal."""
     bench = PackBench(dut)
-    rng = random.Random(0x0E80)
+    rng = seeded("test_decimal_round_trip", dut._log)
     for fmt, count in ((FMT_D128, 3000), (FMT_D64, 3000), (FMT_D32, 300)):
         spec = DEC[fmt]
         prec = spec["prec"]
@@ -167,7 +167,7 @@ async def test_decimal_round_trip(dut):
 async def test_decimal_specials(dut):
     """Infinities and NaNs are canonical whatever the other inputs hold."""
     bench = PackBench(dut)
-    rng = random.Random(0x0E81)
+    rng = seeded("test_decimal_specials", dut._log)
     for fmt in (FMT_D32, FMT_D64, FMT_D128):
         spec = DEC[fmt]
         prec = spec["prec"]
@@ -208,7 +208,7 @@ async def test_decimal_specials(dut):
 async def test_binary(dut):
     """Binary128 and binary64 finite values, infinities and the canonical NaN."""
     bench = PackBench(dut)
-    rng = random.Random(0x0E82)
+    rng = seeded("test_binary", dut._log)
     for fmt, count in ((FMT_B128, 3000), (FMT_B64, 1000)):
         spec = BIN[fmt]
         width, ebits, prec = spec["width"], spec["ebits"], spec["prec"]
@@ -253,7 +253,7 @@ async def test_binary(dut):
 async def test_conversion_formats(dut):
     """Widening and narrowing conversions pack in the destination format."""
     bench = PackBench(dut)
-    rng = random.Random(0x0E83)
+    rng = seeded("test_conversion_formats", dut._log)
     steps = [
         (OP_CVTW, FMT_D32, FMT_D64),
         (OP_CVTW, FMT_D64, FMT_D128),
@@ -297,7 +297,7 @@ async def test_conversion_formats(dut):
 async def test_narrow_upper_clear(dut):
     """Narrow results leave bits above their width zero for every class."""
     bench = PackBench(dut)
-    rng = random.Random(0x0E84)
+    rng = seeded("test_narrow_upper_clear", dut._log)
     for fmt, width in ((FMT_D32, 32), (FMT_D64, 64), (FMT_B64, 64)):
         for cls in (CL_ZERO, CL_NORM, CL_INF, CL_QNAN, CL_SNAN):
             for _ in range(20):

@@ -2,7 +2,6 @@
 # test_rnd.py : unit testbench for the adder and rounder chain
 # ============================================================================
 
-import random
 import sys
 from decimal import (
     ROUND_CEILING,
@@ -22,6 +21,8 @@ import cocotb
 import softfloatpy as sf
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
+
+from rdq_model.seeding import seeded
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "add"))
 from addref import B128_LMIN, FMT_B128, FMT_D64, FMT_D128, RDN, RNA, RNE, RTZ, RUP, round_position, to_bcd  # noqa: E402
@@ -378,28 +379,28 @@ def random_ops(rng, fmt, count):
 async def test_random_d128(dut):
     """Random decimal128 add and subtract, back to back."""
     await start(dut)
-    await run_stream(dut, random_ops(random.Random(101), FMT_D128, 4000), "d128 random")
+    await run_stream(dut, random_ops(seeded("test_random_d128", dut._log), FMT_D128, 4000), "d128 random")
 
 
 @cocotb.test()
 async def test_random_d64(dut):
     """Random decimal64 add and subtract, back to back."""
     await start(dut)
-    await run_stream(dut, random_ops(random.Random(102), FMT_D64, 4000), "d64 random")
+    await run_stream(dut, random_ops(seeded("test_random_d64", dut._log), FMT_D64, 4000), "d64 random")
 
 
 @cocotb.test()
 async def test_random_b128(dut):
     """Random binary128 add and subtract, back to back."""
     await start(dut)
-    await run_stream(dut, random_ops(random.Random(103), FMT_B128, 4000), "b128 random")
+    await run_stream(dut, random_ops(seeded("test_random_b128", dut._log), FMT_B128, 4000), "b128 random")
 
 
 @cocotb.test()
 async def test_case_split(dut):
     """Near path (binary shift 0 or 1, subtract) and far path, every attribute."""
     await start(dut)
-    rng = random.Random(104)
+    rng = seeded("test_case_split", dut._log)
     ops = []
     for rm in ALL_RM:
         for _ in range(150):
@@ -415,11 +416,32 @@ async def test_case_split(dut):
 
 
 @cocotb.test()
+async def test_binary_zero_smaller(dut):
+    """A binary128 zero against a normal operand at distances up to the
+    largest, in both orders and all signs, under every attribute."""
+    await start(dut)
+    rng = seeded("test_binary_zero_smaller", dut._log)
+    fractions = (0, (1 << 112) - 1, rng.getrandbits(112))
+    ops = []
+    for rm in ALL_RM:
+        for dist in (0, 1, 112, 113, 148, 149, 300, 0x7FFD):
+            for frac in fractions:
+                for zero_sign in (0, 1):
+                    for other_sign in (0, 1):
+                        zero = zero_sign << 127
+                        other = (other_sign << 127) | ((1 + dist) << 112) | frac
+                        for a, b in ((other, zero), (zero, other)):
+                            ops.append(bin_op(rm, a, b, 0))
+                            ops.append(bin_op(rm, a, b, 1))
+    await run_stream(dut, ops, "zero smaller")
+
+
+@cocotb.test()
 async def test_hc_full_length_sub_zero_sign(dut):
     """Full-length decimal128 subtraction where X is the smaller magnitude,
     and exact zeros whose sign comes from the attribute."""
     await start(dut)
-    rng = random.Random(105)
+    rng = seeded("test_hc_full_length_sub_zero_sign", dut._log)
     ops = []
     for rm in ALL_RM:
         for _ in range(40):
@@ -451,7 +473,7 @@ async def test_hc_full_length_sub_zero_sign(dut):
 async def test_carry_digit(dut):
     """Carry into a 35th and a 17th digit, and binary carry out."""
     await start(dut)
-    rng = random.Random(106)
+    rng = seeded("test_carry_digit", dut._log)
     ops = []
     for rm in ALL_RM:
         for fmt in (FMT_D128, FMT_D64):
@@ -475,7 +497,7 @@ async def test_carry_top_exponent_vs_foldown(dut):
     """A rounding carry at the top exponent (overflow) against results that
     stay at qmax, and multiplier products folded down by padding."""
     await start(dut)
-    rng = random.Random(107)
+    rng = seeded("test_carry_top_exponent_vs_foldown", dut._log)
     ops = []
     for rm in ALL_RM:
         for fmt in (FMT_D128, FMT_D64):
@@ -508,7 +530,7 @@ async def test_subnormal_results(dut):
     """Results that become subnormal, underflow to zero, or round up into the
     normal range: add and subtract (exact there), and multiplier products."""
     await start(dut)
-    rng = random.Random(108)
+    rng = seeded("test_subnormal_results", dut._log)
     ops = []
     for rm in ALL_RM:
         for _ in range(40):

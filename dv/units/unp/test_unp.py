@@ -7,7 +7,6 @@
 # the encoding as a fraction.
 
 import decimal
-import random
 from fractions import Fraction
 
 import cocotb
@@ -16,6 +15,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from rdq_model import binfmt, decfmt, dpd
+from rdq_model.seeding import seeded
 
 # -----------------------------------------------------------------------------
 # Encodings
@@ -381,7 +381,7 @@ async def test_decimal_directed(dut):
     """Zeros, exponent limits, subnormal edges, both forms, non-canonical declets, specials."""
     bench = UnpackBench(dut)
     await bench.start()
-    rng = random.Random(0x0E1D)
+    rng = seeded("test_decimal_directed", dut._log)
     for fmt in (FMT_D32, FMT_D64, FMT_D128):
         width = DEC[fmt]["width"]
         for data in decimal_directed(fmt, rng):
@@ -395,7 +395,7 @@ async def test_decimal_random(dut):
     """Random decimal64 and decimal128 operands, a few decimal32."""
     bench = UnpackBench(dut)
     await bench.start()
-    rng = random.Random(0x0E1E)
+    rng = seeded("test_decimal_random", dut._log)
     plan = [(FMT_D128, 3000), (FMT_D64, 3000), (FMT_D32, 300)]
     for fmt, count in plan:
         spec = DEC[fmt]
@@ -422,7 +422,7 @@ async def test_binary_directed(dut):
     """Zeros, subnormals of every leading-zero count, exponent limits, infinities, NaNs."""
     bench = UnpackBench(dut)
     await bench.start()
-    rng = random.Random(0x0E1F)
+    rng = seeded("test_binary_directed", dut._log)
     for fmt in (FMT_B128, FMT_B64):
         width = BIN[fmt]["width"]
         for data in binary_directed(fmt):
@@ -436,7 +436,7 @@ async def test_binary_random(dut):
     """Random binary128 and binary64 operands, weighted toward subnormals."""
     bench = UnpackBench(dut)
     await bench.start()
-    rng = random.Random(0x0E20)
+    rng = seeded("test_binary_random", dut._log)
     for fmt, count in ((FMT_B128, 3000), (FMT_B64, 1000)):
         spec = BIN[fmt]
         width, ebits, prec = spec["width"], spec["ebits"], spec["prec"]
@@ -458,7 +458,7 @@ async def test_back_to_back(dut):
     """Operands of different formats on consecutive cycles."""
     bench = UnpackBench(dut)
     await bench.start()
-    rng = random.Random(0x0E21)
+    rng = seeded("test_back_to_back", dut._log)
     formats = (FMT_D32, FMT_D64, FMT_D128, FMT_B64, FMT_B128)
     for _ in range(2000):
         fmt = rng.choice(formats)
