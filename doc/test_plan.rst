@@ -35,6 +35,10 @@ proved with SymbiYosys at full size (``make formal``, described in
 assertion in the bound checker as well. Line and branch coverage is measured
 under Verilator with the same testbenches (``make coverage``).
 
+Every random stream, in the unit tests and at the top, is seeded from the run
+seed (``SIM_SEED``, or ``RDQ_SEED`` when set) mixed with the test's name. CI
+runs seed 1, and each test logs its seed so that a failure can be repeated.
+
 2  Test Map
 ===========
 
@@ -57,8 +61,9 @@ in ``make test``.
        ``test_defs``
      - encodings checked against ``rdq_defs.vh`` and ``sw/rdq_regs.h``
    * - Swap and alignment
-     - unit ``aln``
-     - exponent differences across the window, sticky edges, specials
+     - unit ``aln`` (``test_binary_zero_smaller`` among others)
+     - exponent differences across the window, sticky edges, specials,
+       zero operands
    * - Compound adder
      - unit ``add`` (``test_digit_correction``, ``test_carry_ripple``,
        ``test_injection_positions``, ``test_end_around_carry``,
