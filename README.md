@@ -91,7 +91,7 @@ that measured it. Synthesis figures are for the ASAP7 slow corner at
 | Binary128 divide and square root latency      | 66              | not built                                  |             |
 | Clock, full design synthesized                | 425 MHz         | met, 10.7 ps slack by the layout estimate, 13.9 ps before buffer repair, 75,934 cells | synth |
 | Clock, placed and routed per unit             | 425 MHz         | not run                                    | pnr         |
-| Line and branch coverage, all tests           | 90 %            | 97.2 % lines, 98.4 % branches              | coverage    |
+| Line and branch coverage, all tests           | 90 %            | 97.7 % lines, 98.4 % branches              | coverage    |
 | Mutants caught of 30                          | 30 (2 waived)   | not run                                    | mutants     |
 | Completion buffer, scoreboard and queue proofs | every property proved | 4 proofs unbounded by induction, 1 cover run, at full size | formal |
 
