@@ -168,14 +168,20 @@ localparam integer RDQ_LAT_DDIV16 = 28;
 localparam integer RDQ_LAT_DDIV34 = 48;
 localparam integer RDQ_LAT_BDIV   = 66;
 
-// Multiplier offsets k, IS cycle to E4 cycle. Issue reserves the E4 slot
+// Engine offsets k, IS cycle to E4 cycle. Issue reserves the E4 slot
 // from the same table, so a change here moves both sides together.
 localparam integer RDQ_K_BMUL     = 9;
 localparam integer RDQ_K_FMA      = 12;
 localparam integer RDQ_K_DMUL16   = 20;
 localparam integer RDQ_K_DMUL34   = 38;
 localparam integer RDQ_K_DCVT     = 9;
-localparam integer RDQ_K_MAX      = 38;
+
+// The divide engine hands its quotient to E4 the same way, so its result
+// leaves E8 at the class latency.
+localparam integer RDQ_K_DDIV16   = 24;
+localparam integer RDQ_K_DDIV34   = 44;
+localparam integer RDQ_K_BDIV     = 62;
+localparam integer RDQ_K_MAX      = 62;
 
 // ----------------------------------------------------------------------------
 // Datapath widths
