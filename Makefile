@@ -40,7 +40,7 @@ run_and_check = $(MAKE) --no-print-directory -k $(PARALLEL) $(1) || status=1; \
                 $(CHECK) $(1) || status=1
 
 .PHONY: all lint lint-top lint-chk test test-model test-unit test-units \
-        test-top elab formal format clean FORCE
+        test-top elab mutants formal format clean FORCE
 
 all: lint test elab
 
@@ -185,6 +185,20 @@ elab:
 	mkdir -p $(BUILD)/elab
 	$(ELAB_CMD) 2>&1 | tee $(BUILD)/elab/elab.log
 	@! grep -q -E '$(ELAB_ERROR)' $(BUILD)/elab/elab.log
+
+# ----------------------------------------------------------------------------
+# Mutants
+# ----------------------------------------------------------------------------
+# Units whose own tests pass run their rows of dv/mutants/mutants.tsv, each
+# applied to a copy of the tree.
+MUTANT_UNITS  ?= iss unp aln add rnd pak
+MUTANT_TABLE  := dv/mutants/mutants.tsv
+
+mutants:
+	@$(call need_tools,slang)
+	@$(call need_file,$(MUTANT_TABLE))
+	$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --units $(MUTANT_UNITS) \
+	    --work $(CURDIR)/$(BUILD)/mutants --jobs $(JOBS)
 
 # ----------------------------------------------------------------------------
 # Housekeeping

@@ -1,0 +1,186 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run.py : apply each mutant to a copy and run its test
+# ============================================================================
+
+import argparse
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
+COPIED = ("rtl", "dv", "tools", "sw", "Makefile")
+MAX_WAIVERS = 2
+
+# A run that ends on the wall-clock limit is no kill.
+TIMEOUT_CODES = {"124", "137"}
+
+
+# ----------------------------------------------------------------------------
+# Table and waivers
+# ----------------------------------------------------------------------------
+def read_table(table):
+    rows = []
+    for number, text in enumerate(table.read_text().splitlines(), 1):
+        if not text or text.startswith("#"):
+            continue
+        fields = text.split("\t")
+        if len(fields) != 9:
+            sys.exit(f"{table}:{number}: expected 9 columns, found {len(fields)}")
+        rows.append(dict(zip(("id", "unit", "kind", "file", "line", "operator", "old", "new",
+                              "test"), fields)))
+    return rows
+
+
+def read_waivers():
+    waivers = {}
+    if WAIVERS.exists():
+        for text in WAIVERS.read_text().splitlines():
+            if text.strip() and not text.startswith("#"):
+                fields = text.split(None, 1)
+                if len(fields) < 2:
+                    sys.exit(f"{WAIVERS}: '{text}' has no reason")
+                waivers[fields[0]] = fields[1]
+    if len(waivers) > MAX_WAIVERS:
+        sys.exit(f"{WAIVERS}: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
+    return waivers
+
+
+# ----------------------------------------------------------------------------
+# One mutant
+# ----------------------------------------------------------------------------
+def copy_tree(target):
+    if target.exists():
+        shutil.rmtree(target)
+    target.mkdir(parents=True)
+    for name in COPIED:
+        source = ROOT / name
+        if source.is_dir():
+            shutil.copytree(source, target / name,
+                            ignore=shutil.ignore_patterns("__pycache__", "build"))
+        else:
+            shutil.copy2(source, target / name)
+
+
+def apply(tree, row):
+    path = tree / row["file"]
+    if not path.exists():
+        return f"{row['file']} is gone"
+    lines = path.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return f"{row['file']}:{number} no longer reads '{row['old']}'"
+    text = lines[number - 1]
+    indent = text[:len(text) - len(text.lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return None
+
+
+def unit_sources(tree, unit_dir):
+    text = (tree / "dv" / "units" / unit_dir / "unit.mk").read_text().replace("\\\n", " ")
+    top = re.search(r"^UNIT_TOP\s*:?=\s*(\S+)", text, re.MULTILINE)
+    srcs = re.search(r"^UNIT_SRCS\s*:?=\s*(.*)$", text, re.MULTILINE)
+    if not top or not srcs:
+        return None, None
+    files = [word.replace("$(CURDIR)", str(tree)) for word in srcs.group(1).split()]
+    return top.group(1), files
+
+
+def builds(tree, row, log):
+    kind, name = row["test"].split("/", 1)
+    keywords = ["--map-keyword-version", f"1364-2005+{tree}/rtl/*.v,{tree}/rtl/include/*.vh"]
+    if kind == "top":
+        command = ["slang", "--top", "rdq_top", "-Irtl/include", "-f", "rtl/rdq_top.f"]
+    else:
+        top, files = unit_sources(tree, name.split("/")[0])
+        if top is None:
+            log.write(f"cannot read the sources of {row['test']}\n")
+            return False
+        command = ["slang", "--top", top, "-Irtl/include"] + files
+    command += ["-f", "rtl/lint/slang.f"] + keywords
+    result = subprocess.run(command, cwd=tree, capture_output=True, text=True)
+    log.write(result.stdout + result.stderr)
+    return result.returncode == 0
+
+
+def run_one(row, work, python, timeout):
+    tree = work / row["id"]
+    log_path = work / f"{row['id']}.log"
+    with log_path.open("w") as log:
+        copy_tree(tree)
+        problem = apply(tree, row)
+        if problem:
+            log.write(problem + "\n")
+            return "line gone", problem
+        if not builds(tree, row, log):
+            return "does not build", f"see {log_path.relative_to(ROOT)}"
+
+        kind, name = row["test"].split("/", 1)
+        results = f"build/{kind}/{name.split('/')[-1]}/results.xml" if kind == "top" else \
+            f"build/units/{name}/results.xml"
+        make = ["make", "--no-print-directory", "BUILD=build", f"PYTHON={python}",
+                f"SIM_TIMEOUT={timeout}", results]
+        subprocess.run(make, cwd=tree, stdout=log, stderr=subprocess.STDOUT)
+        status_file = tree / Path(results).parent / "exit_status"
+        status = status_file.read_text().strip() if status_file.exists() else ""
+        if status in TIMEOUT_CODES:
+            return "timed out", "wall-clock limit, no kill"
+        check = subprocess.run([python, "dv/check_results.py", results], cwd=tree,
+                               capture_output=True, text=True)
+        log.write(check.stdout + check.stderr)
+        verdict = check.stdout.strip().splitlines()[-1] if check.stdout.strip() else ""
+    shutil.rmtree(tree)
+    if check.returncode != 0:
+        return "killed", verdict
+    return "survived", verdict
+
+
+# ----------------------------------------------------------------------------
+# Main
+# ----------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--units", nargs="+", required=True)
+    parser.add_argument("--table", type=Path, default=TABLE)
+    parser.add_argument("--work", type=Path, default=ROOT / "build" / "mutants")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--python", default=sys.executable)
+    args = parser.parse_args()
+
+    table = read_table(args.table)
+    rows = [row for row in table if row["unit"] in args.units]
+    missing = sorted(set(args.units) - {row["unit"] for row in table})
+    if missing:
+        print(f"no mutant drawn for: {' '.join(missing)}")
+        return 1
+    waivers = read_waivers()
+    args.work.mkdir(parents=True, exist_ok=True)
+
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        verdicts = list(pool.map(lambda row: run_one(row, args.work, args.python,
+                                                     args.timeout), rows))
+
+    counts = {}
+    failed = False
+    for row, (verdict, detail) in zip(rows, verdicts):
+        if verdict == "survived" and row["id"] in waivers:
+            verdict, detail = "waived", waivers[row["id"]]
+        counts[verdict] = counts.get(verdict, 0) + 1
+        failed |= verdict not in ("killed", "waived")
+        print(f"{row['id']}  {row['unit']:5} {row['kind']:8} {verdict:15} "
+              f"{row['file']}:{row['line']}  {row['test']}  {detail}")
+
+    summary = ", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items()))
+    print(f"MUTANTS {counts.get('killed', 0)} killed of {len(rows)} ({summary})")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
