@@ -1,0 +1,201 @@
+# ============================================================================
+# bmulbench.py : stimulus, driver and checks for the multiplier chain
+# ============================================================================
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from rdq_model import defs
+from rdq_model.ops import execute
+
+# ----------------------------------------------------------------------------
+# Encodings and offsets
+# ----------------------------------------------------------------------------
+FMT_B128 = defs.FMT_B128
+OP_MUL = defs.OP_MUL
+OP_FMA = defs.OP_FMA
+ALL_RM = (defs.RM_RNE, defs.RM_RTZ, defs.RM_RUP, defs.RM_RDN, defs.RM_RNA)
+
+K_BMUL = 9
+K_FMA = 12
+INTERVAL = 7
+BIAS = 16383
+EMAX = 0x7FFE
+FRAC_W = 112
+WIN_LOW = 82
+WIN_MASK = (1 << 144) - 1
+EXP_OFFSET = 2 * BIAS + 2 * FRAC_W - WIN_LOW
+
+
+def offset(opcode):
+    return K_FMA if opcode == OP_FMA else K_BMUL
+
+
+# ----------------------------------------------------------------------------
+# Operands
+# ----------------------------------------------------------------------------
+def word(sign, exp, frac):
+    return (sign << 127) | (exp << 112) | frac
+
+
+def normalized(value):
+    """nsig and nexp as unpack produces them for a finite binary128 word."""
+    exp = (value >> FRAC_W) & 0x7FFF
+    frac = value & ((1 << FRAC_W) - 1)
+    sig = ((1 << FRAC_W) if exp else 0) | frac
+    exp = max(exp, 1)
+    if sig == 0:
+        return 0, exp - (FRAC_W + 1)
+    lzc = FRAC_W + 1 - sig.bit_length()
+    return sig << lzc, exp - lzc
+
+
+def rand_operand(rng):
+    """Every class, with weight on extremes of exponent and significand."""
+    roll = rng.random()
+    sign = rng.getrandbits(1)
+    frac = rng.getrandbits(FRAC_W)
+    if rng.random() < 0.15:
+        frac = rng.choice((0, (1 << FRAC_W) - 1, 1, 1 << (FRAC_W - 1)))
+    if roll < 0.05:
+        return word(sign, 0, 0)
+    if roll < 0.15:
+        return word(sign, 0, frac >> rng.randrange(FRAC_W) or 1)
+    if roll < 0.19:
+        return word(sign, 0x7FFF, 0)
+    if roll < 0.22:
+        return word(sign, 0x7FFF, (1 << 111) | (frac >> 1))
+    if roll < 0.25:
+        return word(sign, 0x7FFF, (frac >> 1) or 1)
+    if roll < 0.35:
+        return word(sign, rng.choice((1, 2, EMAX, EMAX - 1, BIAS)), frac)
+    return word(sign, rng.randrange(1, EMAX + 1), frac)
+
+
+def rand_pair_near_range(rng):
+    """Two normal operands whose product lies near the subnormal or overflow
+    edge, so that tiny and huge results are frequent."""
+    ea = rng.randrange(1, EMAX + 1)
+    if rng.getrandbits(1):
+        target = rng.randrange(-240, 40)
+        eb = target + BIAS - ea + 1
+    else:
+        target = rng.randrange(-4, 4)
+        eb = EMAX + target + BIAS - ea
+    eb = min(max(eb, 1), EMAX)
+    return (word(rng.getrandbits(1), ea, rng.getrandbits(FRAC_W)),
+            word(rng.getrandbits(1), eb, rng.getrandbits(FRAC_W)))
+
+
+# ----------------------------------------------------------------------------
+# References
+# ----------------------------------------------------------------------------
+def reference(opcode, rm, a, b, c=0):
+    outcome = execute(opcode, FMT_B128, rm, a, b, c)
+    return outcome.result, outcome.flags
+
+
+def window_of(a, b):
+    """The exact product in the terms of the hand-over: window, sticky, exp."""
+    sig_a, exp_a = normalized(a)
+    sig_b, exp_b = normalized(b)
+    product = sig_a * sig_b
+    return (product >> WIN_LOW) & WIN_MASK, int(product & ((1 << WIN_LOW) - 1) != 0), \
+        exp_a + exp_b - EXP_OFFSET
+
+
+# ----------------------------------------------------------------------------
+# Driver
+# ----------------------------------------------------------------------------
+async def start(dut):
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    idle(dut)
+    dut.iss_flush.value = 0
+    dut.rst_n.value = 0
+    await RisingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+
+def idle(dut):
+    dut.is_valid.value = 0
+    dut.is_opcode.value = 0
+    dut.is_format.value = FMT_B128
+    dut.is_rm.value = 0
+    dut.is_host.value = 0
+    dut.is_src0.value = 0
+    dut.is_src1.value = 0
+    dut.is_src2.value = 0
+
+
+def drive(dut, op):
+    dut.is_valid.value = 1
+    dut.is_opcode.value = op["opcode"]
+    dut.is_format.value = op.get("fmt", FMT_B128)
+    dut.is_rm.value = op["rm"]
+    dut.is_host.value = op.get("host", 0)
+    dut.is_src0.value = op["a"]
+    dut.is_src1.value = op.get("b", 0)
+    dut.is_src2.value = op.get("c", 0)
+
+
+async def run_stream(dut, ops, name, flush_at=None, on_e4=None, spacing=INTERVAL):
+    """Issues the operations spacing cycles apart and checks every hand-over
+    cycle and every E8 result. flush_at maps a cycle number to a flush pulse;
+    operations in flight at a flush are expected to vanish."""
+    flush_at = set(flush_at or ())
+    issue_cycle = {}
+    expect_e4 = {}
+    expect_e8 = {}
+    failures = []
+    timing = []
+    checked = 0
+    cycle = 0
+    index = 0
+    next_issue = 0
+    horizon = len(ops) * spacing + K_FMA + 12
+    while cycle < horizon:
+        await FallingEdge(dut.clk)
+        # Hand-over timing: the engine and the reservation agree in every cycle.
+        valid_e4 = int(dut.bmul_valid_e4.value)
+        want_e4 = cycle in expect_e4
+        if valid_e4 != want_e4 or int(dut.ctl_valid_e4.value) != want_e4:
+            timing.append((cycle, valid_e4, int(dut.ctl_valid_e4.value), want_e4))
+        if want_e4 and on_e4 is not None:
+            on_e4(dut, expect_e4[cycle], failures)
+        if cycle in expect_e8:
+            op = expect_e8.pop(cycle)
+            got = (int(dut.pak_data_e8.value), int(dut.pak_flags_e8.value))
+            checked += 1
+            if "expect" in op and got != op["expect"]:
+                failures.append((op["text"], got, op["expect"]))
+        idle(dut)
+        flush = cycle in flush_at
+        dut.iss_flush.value = int(flush)
+        if flush:
+            for e4 in [e for e in expect_e4 if e > cycle]:
+                expect_e8.pop(e4 + 4, None)
+                del expect_e4[e4]
+        if index < len(ops) and cycle >= next_issue and not flush:
+            op = ops[index]
+            drive(dut, op)
+            k = offset(op["opcode"])
+            issue_cycle[index] = cycle
+            expect_e4[cycle + k] = op
+            expect_e8[cycle + k + 4] = op
+            index += 1
+            next_issue = cycle + spacing
+        cycle += 1
+    for text, got, exp in failures[:12]:
+        dut._log.error("%s\n  got      %s\n  expected %s", text,
+                       tuple(hex(v) for v in got), tuple(hex(v) for v in exp))
+    for entry in timing[:5]:
+        dut._log.error("hand-over timing at cycle %d: engine %d, reservation %d, expected %d",
+                       *entry)
+    dut._log.info("%s: %d results checked, %d mismatches, %d timing errors", name, checked,
+                  len(failures), len(timing))
+    assert not timing, f"{len(timing)} cycles with a wrong hand-over"
+    assert not failures, f"{len(failures)} of {checked} results differ"
+    return checked

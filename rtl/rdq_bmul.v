@@ -1,0 +1,381 @@
+// ============================================================================
+// rdq_bmul.v : binary128 multiplier engine
+// ============================================================================
+module rdq_bmul (
+    clk,
+    rst_n,
+    iss_valid_e2,
+    iss_opcode_e2,
+    iss_format_e2,
+    iss_rm_e2,
+    iss_host_e2,
+    unp0_sign_e2,
+    unp0_class_e2,
+    unp0_coef_e2,
+    unp0_exp_e2,
+    unp0_lzc_e2,
+    unp0_nsig_e2,
+    unp0_nexp_e2,
+    unp1_sign_e2,
+    unp1_class_e2,
+    unp1_coef_e2,
+    unp1_exp_e2,
+    unp1_lzc_e2,
+    unp1_nsig_e2,
+    unp1_nexp_e2,
+    unp2_sign_e2,
+    unp2_class_e2,
+    unp2_coef_e2,
+    unp2_exp_e2,
+    unp2_lzc_e2,
+    unp2_nsig_e2,
+    unp2_nexp_e2,
+    iss_flush,
+    bmul_valid_e4,
+    bmul_sum_e4,
+    bmul_carry_e4,
+    bmul_cin_e4,
+    bmul_sticky_e4,
+    bmul_sign_e4,
+    bmul_exp_e4,
+    bmul_pref_e4,
+    bmul_spec_e4,
+    bmul_spec_class_e4,
+    bmul_spec_sign_e4,
+    bmul_spec_pay_e4,
+    bmul_spec_flags_e4
+);
+  `include "rdq_defs.vh"
+
+  // ---------------------------------------------------------------------------
+  // Widths and constants
+  // ---------------------------------------------------------------------------
+  localparam integer BMUL_CLS_W = 3;
+  localparam integer BMUL_STEP = 18;
+  localparam integer BMUL_ITERS = 7;
+  localparam integer BMUL_CNT_W = 3;
+  localparam integer BMUL_MPL_W = BMUL_STEP * BMUL_ITERS;
+  localparam integer BMUL_ACC_W = 115;
+  localparam integer BMUL_HIGH_W = 2 * RDQ_BSIG_W - BMUL_MPL_W;
+  localparam integer BMUL_LOW_KEEP = BMUL_MPL_W - BMUL_STEP;
+  localparam integer BMUL_WIN_LOW = 2 * RDQ_BSIG_W - RDQ_WIN_W;
+  localparam integer BMUL_WIDE_W = RDQ_EXP_W + 2;
+
+  localparam integer BMUL_LAST_VALUE = BMUL_ITERS - 1;
+  localparam [BMUL_CNT_W-1:0] BMUL_LAST = BMUL_LAST_VALUE[BMUL_CNT_W-1:0];
+
+  // Accumulator start value: the 2^114 that completes the rows' constants
+  localparam [BMUL_ACC_W-1:0] BMUL_ACC_INIT = {1'b1, {(BMUL_ACC_W - 1) {1'b0}}};
+
+  // Window position 0 is product bit 82, so its exponent is
+  // nexp0 + nexp1 - 2 bias - 224 + 82.
+  localparam integer BMUL_EOFF_VALUE = 2 * RDQ_B128_BIAS + 2 * (RDQ_BSIG_W - 1) - BMUL_WIN_LOW;
+  localparam signed [BMUL_WIDE_W-1:0] BMUL_EOFF = BMUL_EOFF_VALUE[BMUL_WIDE_W-1:0];
+
+  // Subnormal round position l = LMIN - exp. From l = 144 on, the window
+  // cannot hold the round position, so the product is reduced to a round
+  // bit and sticky placed under a low position instead.
+  localparam integer BMUL_LMIN_VALUE = 1 - RDQ_B128_BIAS - (RDQ_BSIG_W - 1);
+  localparam integer BMUL_LTOP_VALUE = RDQ_WIN_W - 1;
+  localparam integer BMUL_EDGE_EXP_VALUE = BMUL_LMIN_VALUE - BMUL_LTOP_VALUE - 1;
+  localparam signed [BMUL_WIDE_W-1:0] BMUL_EDGE_EXP = BMUL_EDGE_EXP_VALUE[BMUL_WIDE_W-1:0];
+  localparam integer BMUL_FOLD_POS = 64;
+  localparam integer BMUL_FOLD_EXP_VALUE = BMUL_LMIN_VALUE - BMUL_FOLD_POS;
+  localparam [RDQ_EXP_W-1:0] BMUL_FOLD_EXP = BMUL_FOLD_EXP_VALUE[RDQ_EXP_W-1:0];
+
+  // Every product with a window exponent above 16241 overflows. Such a
+  // product goes as 2^143 plus sticky at exponent 16241, because larger
+  // exponents leave the rounder's range.
+  localparam integer BMUL_HUGE_EXP_VALUE = RDQ_B128_EMAXB - RDQ_B128_BIAS - (RDQ_WIN_W - 2);
+  localparam signed [BMUL_WIDE_W-1:0] BMUL_HUGE_EXP = BMUL_HUGE_EXP_VALUE[BMUL_WIDE_W-1:0];
+
+  // ---------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------
+  input wire clk;
+  input wire rst_n;
+
+  input wire iss_valid_e2;
+  input wire [RDQ_OPC_W-1:0] iss_opcode_e2;
+  input wire [RDQ_FMT_W-1:0] iss_format_e2;
+  input wire [RDQ_RM_W-1:0] iss_rm_e2;
+  input wire [RDQ_HOST_W-1:0] iss_host_e2;
+
+  input wire unp0_sign_e2;
+  input wire [BMUL_CLS_W-1:0] unp0_class_e2;
+  input wire [RDQ_COEF_W-1:0] unp0_coef_e2;
+  input wire [RDQ_EXP_W-1:0] unp0_exp_e2;
+  input wire [RDQ_LZC_W-1:0] unp0_lzc_e2;
+  input wire [RDQ_BSIG_W-1:0] unp0_nsig_e2;
+  input wire [RDQ_EXP_W-1:0] unp0_nexp_e2;
+
+  input wire unp1_sign_e2;
+  input wire [BMUL_CLS_W-1:0] unp1_class_e2;
+  input wire [RDQ_COEF_W-1:0] unp1_coef_e2;
+  input wire [RDQ_EXP_W-1:0] unp1_exp_e2;
+  input wire [RDQ_LZC_W-1:0] unp1_lzc_e2;
+  input wire [RDQ_BSIG_W-1:0] unp1_nsig_e2;
+  input wire [RDQ_EXP_W-1:0] unp1_nexp_e2;
+
+  input wire unp2_sign_e2;
+  input wire [BMUL_CLS_W-1:0] unp2_class_e2;
+  input wire [RDQ_COEF_W-1:0] unp2_coef_e2;
+  input wire [RDQ_EXP_W-1:0] unp2_exp_e2;
+  input wire [RDQ_LZC_W-1:0] unp2_lzc_e2;
+  input wire [RDQ_BSIG_W-1:0] unp2_nsig_e2;
+  input wire [RDQ_EXP_W-1:0] unp2_nexp_e2;
+
+  input wire iss_flush;
+
+  output reg bmul_valid_e4;
+  output reg [RDQ_WIN_W-1:0] bmul_sum_e4;
+  output reg [RDQ_WIN_W-1:0] bmul_carry_e4;
+  output reg bmul_cin_e4;
+  output reg bmul_sticky_e4;
+  output reg bmul_sign_e4;
+  output reg [RDQ_EXP_W-1:0] bmul_exp_e4;
+  output reg [RDQ_EXP_W-1:0] bmul_pref_e4;
+  output reg bmul_spec_e4;
+  output reg [BMUL_CLS_W-1:0] bmul_spec_class_e4;
+  output reg bmul_spec_sign_e4;
+  output reg [RDQ_COEF_W-1:0] bmul_spec_pay_e4;
+  output reg [RDQ_FLAG_W-1:0] bmul_spec_flags_e4;
+
+  // ===========================================================================
+  // E2: start, specials and exponent
+  // ===========================================================================
+
+  // ---------------------------------------------------------------------------
+  // Start decode
+  // ---------------------------------------------------------------------------
+  wire bmul_b128_e2 = iss_format_e2 == RDQ_FMT_B128;
+  wire bmul_start_e2 = iss_valid_e2 & ~iss_flush & bmul_b128_e2 & (iss_opcode_e2 == RDQ_OP_MUL);
+
+  // ---------------------------------------------------------------------------
+  // Special operands
+  // ---------------------------------------------------------------------------
+  wire bmul_snan0_e2 = unp0_class_e2 == RDQ_CL_SNAN;
+  wire bmul_snan1_e2 = unp1_class_e2 == RDQ_CL_SNAN;
+  wire bmul_nan0_e2 = bmul_snan0_e2 | (unp0_class_e2 == RDQ_CL_QNAN);
+  wire bmul_nan1_e2 = bmul_snan1_e2 | (unp1_class_e2 == RDQ_CL_QNAN);
+  wire bmul_inf0_e2 = unp0_class_e2 == RDQ_CL_INF;
+  wire bmul_inf1_e2 = unp1_class_e2 == RDQ_CL_INF;
+  wire bmul_zero0_e2 = unp0_class_e2 == RDQ_CL_ZERO;
+  wire bmul_zero1_e2 = unp1_class_e2 == RDQ_CL_ZERO;
+
+  wire bmul_any_nan_e2 = bmul_nan0_e2 | bmul_nan1_e2;
+  wire bmul_inf_zero_e2 = (bmul_inf0_e2 & bmul_zero1_e2) | (bmul_inf1_e2 & bmul_zero0_e2);
+  wire bmul_spec_e2 = bmul_any_nan_e2 | bmul_inf0_e2 | bmul_inf1_e2;
+  wire bmul_invalid_e2 = bmul_snan0_e2 | bmul_snan1_e2 | bmul_inf_zero_e2;
+  wire bmul_sign_e2 = unp0_sign_e2 ^ unp1_sign_e2;
+  wire bmul_zero_e2 = bmul_zero0_e2 | bmul_zero1_e2;
+
+  // Binary NaN results are the canonical quiet NaN, so positive
+  wire [BMUL_CLS_W-1:0] bmul_spec_class_e2 = (bmul_any_nan_e2 | bmul_inf_zero_e2) ? RDQ_CL_QNAN :
+      RDQ_CL_INF;
+  wire bmul_spec_sign_e2 = ~(bmul_any_nan_e2 | bmul_inf_zero_e2) & bmul_sign_e2;
+  wire [RDQ_FLAG_W-1:0] bmul_spec_flags_e2 = {bmul_invalid_e2, {(RDQ_FLAG_W - 1) {1'b0}}};
+
+  // ---------------------------------------------------------------------------
+  // Exponent and tiny products
+  // ---------------------------------------------------------------------------
+  wire signed [BMUL_WIDE_W-1:0] bmul_nexp0_e2 = {{2{unp0_nexp_e2[RDQ_EXP_W-1]}}, unp0_nexp_e2};
+  wire signed [BMUL_WIDE_W-1:0] bmul_nexp1_e2 = {{2{unp1_nexp_e2[RDQ_EXP_W-1]}}, unp1_nexp_e2};
+  wire signed [BMUL_WIDE_W-1:0] bmul_wexp_e2 = bmul_nexp0_e2 + bmul_nexp1_e2 - BMUL_EOFF;
+  wire bmul_edge_e2 = ~bmul_zero_e2 & (bmul_wexp_e2 == BMUL_EDGE_EXP);
+  wire bmul_fold_e2 = ~bmul_zero_e2 & (bmul_wexp_e2 <= BMUL_EDGE_EXP);
+  wire bmul_huge_e2 = ~bmul_zero_e2 & (bmul_wexp_e2 > BMUL_HUGE_EXP);
+
+  reg [RDQ_EXP_W-1:0] bmul_exp_sel_e2;
+
+  always @(*) begin
+    if (bmul_zero_e2) begin
+      bmul_exp_sel_e2 = {RDQ_EXP_W{1'b0}};
+    end else if (bmul_fold_e2) begin
+      bmul_exp_sel_e2 = BMUL_FOLD_EXP;
+    end else if (bmul_huge_e2) begin
+      bmul_exp_sel_e2 = BMUL_HUGE_EXP[RDQ_EXP_W-1:0];
+    end else begin
+      bmul_exp_sel_e2 = bmul_wexp_e2[RDQ_EXP_W-1:0];
+    end
+  end
+
+  // ===========================================================================
+  // Iterations
+  // ===========================================================================
+
+  // ---------------------------------------------------------------------------
+  // Control
+  // ---------------------------------------------------------------------------
+  reg bmul_busy;
+  reg [BMUL_CNT_W-1:0] bmul_count;
+
+  wire bmul_last = bmul_busy & (bmul_count == BMUL_LAST);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bmul_busy  <= 1'b0;
+      bmul_count <= {BMUL_CNT_W{1'b0}};
+    end else begin
+      if (iss_flush) begin
+        bmul_busy  <= 1'b0;
+        bmul_count <= {BMUL_CNT_W{1'b0}};
+      end else if (bmul_start_e2) begin
+        bmul_busy  <= 1'b1;
+        bmul_count <= {{(BMUL_CNT_W - 1) {1'b0}}, 1'b1};
+      end else if (bmul_last) begin
+        bmul_busy  <= 1'b0;
+        bmul_count <= {BMUL_CNT_W{1'b0}};
+      end else if (bmul_busy) begin
+        bmul_count <= bmul_count + {{(BMUL_CNT_W - 1) {1'b0}}, 1'b1};
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Operand and state flops
+  // ---------------------------------------------------------------------------
+  reg [RDQ_BSIG_W-1:0] bmul_mcand;
+  reg [BMUL_MPL_W-1:0] bmul_mplier;
+  reg bmul_mprev;
+  reg [BMUL_ACC_W-1:0] bmul_acc_sum;
+  reg [BMUL_ACC_W-1:0] bmul_acc_carry;
+  reg bmul_low_carry;
+  reg [BMUL_LOW_KEEP-1:0] bmul_low;
+  reg bmul_sign;
+  reg [RDQ_EXP_W-1:0] bmul_exp;
+  reg bmul_edge;
+  reg bmul_fold;
+  reg bmul_huge;
+  reg bmul_spec;
+  reg [BMUL_CLS_W-1:0] bmul_spec_class;
+  reg bmul_spec_sign;
+  reg [RDQ_FLAG_W-1:0] bmul_spec_flags;
+
+  // Iteration 0 takes the operands straight from E2
+  wire [RDQ_BSIG_W-1:0] bmul_arr_mcand = bmul_start_e2 ? unp0_nsig_e2 : bmul_mcand;
+  wire [BMUL_MPL_W-1:0] bmul_arr_mplier = bmul_start_e2 ?
+      {{(BMUL_MPL_W - RDQ_BSIG_W) {1'b0}}, unp1_nsig_e2} : bmul_mplier;
+  wire bmul_arr_mprev = ~bmul_start_e2 & bmul_mprev;
+  wire [BMUL_ACC_W-1:0] bmul_arr_acc_sum = bmul_start_e2 ? BMUL_ACC_INIT : bmul_acc_sum;
+  wire [BMUL_ACC_W-1:0] bmul_arr_acc_carry = bmul_start_e2 ? {BMUL_ACC_W{1'b0}} : bmul_acc_carry;
+  wire bmul_arr_low_cin = ~bmul_start_e2 & bmul_low_carry;
+
+  wire [BMUL_ACC_W-1:0] bmul_next_sum;
+  wire [BMUL_ACC_W-1:0] bmul_next_carry;
+  wire [BMUL_STEP-1:0] bmul_arr_low;
+  wire bmul_arr_low_cout;
+
+  rdq_bmul_arr u_arr (
+      .arr_mcand     (bmul_arr_mcand),
+      .arr_mplier    (bmul_arr_mplier[BMUL_STEP-1:0]),
+      .arr_mprev     (bmul_arr_mprev),
+      .arr_acc_sum   (bmul_arr_acc_sum),
+      .arr_acc_carry (bmul_arr_acc_carry),
+      .arr_low_cin   (bmul_arr_low_cin),
+      .arr_next_sum  (bmul_next_sum),
+      .arr_next_carry(bmul_next_carry),
+      .arr_low       (bmul_arr_low),
+      .arr_low_cout  (bmul_arr_low_cout)
+  );
+
+  always @(posedge clk) begin
+    if (bmul_start_e2) begin
+      bmul_mcand      <= unp0_nsig_e2;
+      bmul_sign       <= bmul_sign_e2;
+      bmul_exp        <= bmul_exp_sel_e2;
+      bmul_edge       <= bmul_edge_e2;
+      bmul_fold       <= bmul_fold_e2;
+      bmul_huge       <= bmul_huge_e2;
+      bmul_spec       <= bmul_spec_e2;
+      bmul_spec_class <= bmul_spec_class_e2;
+      bmul_spec_sign  <= bmul_spec_sign_e2;
+      bmul_spec_flags <= bmul_spec_flags_e2;
+    end
+    if (bmul_start_e2 | bmul_busy) begin
+      bmul_mplier    <= {{BMUL_STEP{1'b0}}, bmul_arr_mplier[BMUL_MPL_W-1:BMUL_STEP]};
+      bmul_mprev     <= bmul_arr_mplier[BMUL_STEP-1];
+      bmul_acc_sum   <= bmul_next_sum;
+      bmul_acc_carry <= bmul_next_carry;
+      bmul_low_carry <= bmul_arr_low_cout;
+      bmul_low       <= {bmul_arr_low, bmul_low[BMUL_LOW_KEEP-1:BMUL_STEP]};
+    end
+  end
+
+  // ===========================================================================
+  // Last iteration: resolve and window
+  // ===========================================================================
+
+  // ---------------------------------------------------------------------------
+  // High resolve
+  // ---------------------------------------------------------------------------
+  // The accumulator holds the high product plus 2^114, which the truncation
+  // to the product width drops. This add sits behind the array in the last
+  // cycle, because the hand-over needs a carry vector of zero for every
+  // round position down to a subnormal one.
+  wire [BMUL_HIGH_W-1:0] bmul_high = bmul_next_sum[BMUL_HIGH_W-1:0] +
+      bmul_next_carry[BMUL_HIGH_W-1:0] + {{(BMUL_HIGH_W - 1) {1'b0}}, bmul_arr_low_cout};
+  wire [2*RDQ_BSIG_W-1:0] bmul_product = {bmul_high, bmul_arr_low, bmul_low};
+
+  // ---------------------------------------------------------------------------
+  // Window select
+  // ---------------------------------------------------------------------------
+  // A folded product keeps only its top bit as the round bit, and only at
+  // l = 144. Everything else of it is sticky.
+  wire [RDQ_WIN_W-1:0] bmul_win_norm = bmul_product[BMUL_WIN_LOW+:RDQ_WIN_W];
+  wire bmul_sticky_norm = |bmul_product[BMUL_WIN_LOW-1:0];
+  wire bmul_fold_round = bmul_edge & bmul_win_norm[RDQ_WIN_W-1];
+  wire bmul_fold_sticky = bmul_sticky_norm | (|bmul_win_norm[RDQ_WIN_W-2:0]) |
+      (~bmul_edge & bmul_win_norm[RDQ_WIN_W-1]);
+  wire [RDQ_WIN_W-1:0] bmul_win_fold = {
+    {(RDQ_WIN_W - BMUL_FOLD_POS) {1'b0}}, bmul_fold_round, {(BMUL_FOLD_POS - 1) {1'b0}}
+  };
+
+  reg [RDQ_WIN_W-1:0] bmul_win;
+  reg bmul_win_sticky;
+
+  always @(*) begin
+    if (bmul_spec) begin
+      bmul_win        = {RDQ_WIN_W{1'b0}};
+      bmul_win_sticky = 1'b0;
+    end else if (bmul_huge) begin
+      bmul_win        = {1'b1, {(RDQ_WIN_W - 1) {1'b0}}};
+      bmul_win_sticky = 1'b1;
+    end else if (bmul_fold) begin
+      bmul_win        = bmul_win_fold;
+      bmul_win_sticky = bmul_fold_sticky;
+    end else begin
+      bmul_win        = bmul_win_norm;
+      bmul_win_sticky = bmul_sticky_norm;
+    end
+  end
+
+  // ===========================================================================
+  // Hand-over to E4
+  // ===========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bmul_valid_e4 <= 1'b0;
+    end else begin
+      bmul_valid_e4 <= bmul_last & ~iss_flush;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (bmul_last) begin
+      bmul_sum_e4        <= bmul_win;
+      bmul_carry_e4      <= {RDQ_WIN_W{1'b0}};
+      bmul_cin_e4        <= 1'b0;
+      bmul_sticky_e4     <= bmul_win_sticky;
+      bmul_sign_e4       <= bmul_sign;
+      bmul_exp_e4        <= bmul_exp;
+      bmul_pref_e4       <= {RDQ_EXP_W{1'b0}};
+      bmul_spec_e4       <= bmul_spec;
+      bmul_spec_class_e4 <= bmul_spec_class;
+      bmul_spec_sign_e4  <= bmul_spec_sign;
+      bmul_spec_pay_e4   <= {RDQ_COEF_W{1'b0}};
+      bmul_spec_flags_e4 <= bmul_spec_flags;
+    end
+  end
+
+endmodule
