@@ -106,6 +106,18 @@ in ``make test``.
      - ``test_top_perf``, and the latency monitor in every top-level test
      - figures are printed as ``LATENCY``, ``INTERVAL`` and ``THROUGHPUT``
        lines
+   * - Multiplies, FMA, decimal integer conversions
+     - ``test_top_mul``
+     - see section 4
+   * - Divide, square root, early commit
+     - ``test_top_div``, ``test_top_perf`` (``test_throughput_during_divide``)
+     - see section 4
+   * - Loads, stores and the L1 port
+     - ``test_top_mem``
+     - see section 4
+   * - Remaining pipeline operations
+     - ``test_top_ops``
+     - see section 4
 
 3  Cover Points
 ===============
@@ -125,12 +137,19 @@ tests named above.
 * Operand source at issue: register file, buffer entry, E8 forward.
 * Buffer full, report queue full, trap in every pipeline occupancy.
 
-4  Planned Tests for Parts Not Built
-====================================
+4  Tests for Parts Not Built
+============================
 
-The cases below cover behaviour that the specification defines for units that
-are not built yet. Each is entered in ``doc/design_review.rst`` where it comes
-from a review finding.
+The modules below are written from the interface specification for units
+that are not integrated yet. Until a unit lands, the block traps its
+operations as illegal, so these tests fail and are listed in
+``dv/known_failures.txt`` with the missing unit. Random streams draw only
+the operations listed in ``dv/tb/rdq_tb/built.py``, which the integrator
+extends when a unit lands. Directed tests do not consult that list. Cases
+that come from a review finding are also entered in
+``doc/design_review.rst``.
+
+Multiplier tests (``test_top_mul``) are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -138,34 +157,105 @@ from a review finding.
 
    * - Test
      - Case
-   * - ``test_div_early_commit``
-     - A divide of each kind followed by 60 independent adds with traps
-       disabled: issue never stalls, the divide meets its latency, reports
-       stay in order. The same with the inexact trap enabled: issue stalls
-       and the trap is precise.
-   * - ``test_div_early_commit_enables``
-     - Only the overflow trap enabled: 10 / 3 in binary128 and every square
-       root still commit early.
-   * - ``test_trap_cancels_div``
-     - An add with a signaling NaN traps while a younger decimal128 divide
-       runs. After the acknowledge a load reuses the divide's buffer entry,
-       and the divide must write nothing.
-   * - ``test_store_report_order``
-     - A store meets a low memory ready for 20 cycles. Its report must not be
-       offered before the request is accepted.
+   * - ``test_mul_classes``, ``test_fma_classes``
+     - Every ordered pair of operand classes of each format, one attribute
+       per pair in rotation, FMA addend in rotation, 0 x inf + qNaN.
+   * - ``test_mul_rounding``, ``test_mul_extremes``
+     - Ties and near ties in every attribute, overflow, underflow, exact tiny
+       products, fold-down and zero exponent clamping.
+   * - ``test_fma_cancel_subnormal``
+     - Cancellation to the smallest subnormal (exact), to a tiny inexact
+       result (UF and NX) and to zero.
    * - ``test_fma_low_carry``
      - fma(1 + 2^-112, 1 + 2^-112, 2^-112 - 2^-224) toward zero gives
-       exactly 1 + 3 x 2^-112 with no flag.
+       exactly 1 + 3 x 2^-112 with no flag, both signs, and random addends
+       114 to 240 binades below the product.
    * - ``test_fma_addend_range``
-     - FMA with the addend far above, just above, inside and far below the
-       product, including cancellation to a subnormal.
-   * - ``test_mul_mix``
-     - Random streams mixing every multiply class with pipeline operations.
-   * - ``test_ddiv_lzc_pairs``
-     - Divider unit testbench over every pair of leading-zero counts 0 to 33.
-   * - ``test_cvt_decimal_int``
-     - Decimal to integer with exponents from -40 to +25 in every rounding
-       attribute, and the signed and unsigned overflow boundaries.
-   * - ``test_mem_overlap``, ``test_reset_under_loads``
-     - Loads and stores of every size with partial overlap under random L1
-       delays, and reset under load traffic.
+     - Exponent differences from -240 to +120 and fma(1, 1, 2^100) exact.
+   * - ``test_cvt_decimal_int``, ``test_cvt_decimal_classes``
+     - Exponents -40 to +25 and the signed and unsigned boundaries in every
+       attribute, 125E-1 under RNE gives 12 with NX, every operand class.
+   * - ``test_cvt_int_decimal``
+     - 64-bit integers to decimal64 (rounded past 16 digits) and decimal128.
+   * - ``test_mul_random``, ``test_mul_mix``
+     - Random multiplies, FMAs and conversions, and the same mixed with adds
+       at full issue rate, which must reach a structural stall.
+   * - ``test_mul_trap_in_flight``, ``test_mul_reset``
+     - An older trap with every multiply class in flight, an overflow trap
+       of a multiply, and reset under multiply traffic with an issue in the
+       first allowed cycle.
+
+Divider tests (``test_top_div``) are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``test_div_classes``, ``test_sqrt_classes``, ``test_div_values``
+     - Every operand class pair, exact quotients with their preferred
+       exponent, overflow, underflow, DZ, 0 / 0, inf / inf, x / inf.
+   * - ``test_div_early_commit``
+     - Traps off, a divide of each kind followed by 60 independent adds.
+       Every operation is accepted in consecutive cycles.
+   * - ``test_div_early_commit_enables``
+     - Each enable alone against operands that the early commit table
+       refuses or allows. Issue must stall exactly when the table refuses,
+       and a trap is precise.
+   * - ``test_trap_cancels_div``, ``test_div_refused_cancelled``
+     - An older trap cancels a younger divide, and a divide refused by the
+       inexact enable, and the buffer entries are reused. Neither divide
+       writes its register.
+   * - ``test_div_younger_overwrite``
+     - A younger add writes the divide's destination before, at and after
+       the divide finishes. An add between them reads the divide's result.
+   * - ``test_div_dependent``, ``test_div_reset``, ``test_div_random``
+     - Dependent in IS exactly the class latency later, reset in the middle
+       of a divide, random divides with trap enables.
+
+Memory tests (``test_top_mem``) run with the L1 model of the testbench, with
+response delays of 0 to 50 cycles. They are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``test_mem_random``, ``test_mem_errors``
+     - Loads, stores and adds over a 256-byte window with dependency chains,
+       misaligned accesses and error responses (LDERR).
+   * - ``test_mem_overlap``
+     - Every pair of sizes with partial overlap, store before load and load
+       before store.
+   * - ``test_trap_load_outstanding``
+     - A trap while younger loads are outstanding, with the response before
+       and after the acknowledge, then reuse of the tags.
+   * - ``test_store_report_order``
+     - ``mreq_ready`` held low for 40 cycles after a store commits. No report
+       may leave before the store request is accepted.
+   * - ``test_reset_under_loads``
+     - Reset with loads outstanding, late responses after the reset, new
+       loads on the same tags, an access in the first allowed cycle.
+   * - ``test_eight_loads``, ``test_misaligned``, ``test_load_to_use``,
+       ``test_mem_first_cycle``
+     - At most eight loads outstanding, misaligned accesses trap ILL with no
+       request, a dependent in IS one cycle after the response.
+
+Operation tests (``test_top_ops``) cover CMPQ, CMPS, MIN, MAX, QUANT, SAMEQ,
+RINT, RINTX, SCALEB, LOGB, CLASS, NEG, ABS, CPSGN, CVTW, CVTN and the
+binary128 integer conversions over every operand class, with directed
+quantize, scaleB, logB, minNum and maxNum ordering and integer boundary cases.
+``test_foldown_clamp`` of ``test_top_corner`` needs SCALEB and MUL.
+
+Performance tests added to ``test_top_perf`` are ``test_class_latency``
+(every built class with no spread), ``test_bmul_interval`` (one binary128
+multiply every 7 cycles, adds between them) and
+``test_throughput_during_divide`` (60 adds accepted in 60 cycles behind a
+divide). ``test_random_every_built_class`` of ``test_top_random`` draws every
+built operation and format with trap enables and resets under traffic.
+
+The divider unit test ``test_ddiv_lzc_pairs`` (every pair of leading-zero
+counts 0 to 33) belongs to the divider's unit testbench and is not written
+yet.

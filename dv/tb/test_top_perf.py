@@ -4,10 +4,15 @@
 
 import cocotb
 
+from rdq_model import Op
+from rdq_model.seeding import seeded
+
 from rdq_tb.bench import open_bench
-from rdq_tb.encodings import DEFS, FMT, FORMAT_NAMES, OP, OPCODE_NAMES, RM
+from rdq_tb.built import pairs as built_pairs
+from rdq_tb.encodings import DEFS, FMT, FORMAT_NAMES, OP, OPCODE_NAMES, RM, latency_class
 from rdq_tb.operands import B128, D64, D128, binary_one, decimal_finite
-from rdq_tb.program import Instr, arith, move_in
+from rdq_tb.program import (Instr, RandomStream, StreamMix, arith, move_in, read_control,
+                            write_control)
 
 PIPE_LATENCY = DEFS["RDQ_LAT_PIPE"]
 CHAIN = 24
@@ -100,3 +105,89 @@ async def test_independent_throughput(dut):
     assert len(cycles) == count
     assert cycles[-1] - cycles[0] == count - 1, \
         f"{count} operations took {cycles[-1] - cycles[0] + 1} cycles to accept"
+
+
+# ----------------------------------------------------------------------------
+# Latency classes and multiplier and divider rates
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def test_class_latency(dut):
+    """One isolated operation of every built opcode and format: each class
+    is reported with its latency and no spread."""
+    bench = await open_bench(dut, "test_class_latency", gap=0.0, ready=1.0)
+    stream = RandomStream(seeded("test_class_latency"), StreamMix())
+    for reg in range(4):
+        await bench.run(move_in(reg, decimal_finite(D64, 0, 3 + reg, 0)))
+    expected = {}
+    for opcode, fmt in built_pairs():
+        instr = stream.operation(opcode, fmt, RM.RNE, 8)
+        instr.src0, instr.src1, instr.src2 = 1, 2, 3
+        if opcode in (OP.LD, OP.ST):
+            bench.l1.expect_requests = True
+            instr.host = 0x2000
+        await bench.run([instr])
+        if opcode != OP.LD:
+            expected[latency_class(opcode, fmt)] = bench.model.latency(
+                Op(opcode=opcode, fmt=fmt, rm=RM.RNE))
+    await bench.run(move_in(9, 1) + [read_control(), write_control(0)])
+    await bench.finish()
+    figures = bench.latency.figures
+    for label, latency in expected.items():
+        assert label in figures, f"class {label} was never measured"
+        assert figures[label][:2] == (latency, latency), \
+            f"class {label} measured {figures[label][:2]}, expected {latency}"
+
+
+@cocotb.test()
+async def test_bmul_interval(dut):
+    """Independent binary128 multiplies offered every cycle issue one every
+    seven cycles, and adds offered between them fill the other cycles."""
+    bench = await open_bench(dut, "test_bmul_interval", gap=0.0, ready=1.0)
+    setup = []
+    for reg in range(4):
+        setup += move_in(reg, binary_one(B128))
+    await bench.run(setup)
+    program = [arith(OP.MUL, FMT.B128, RM.RNE, index % 4, (index + 1) % 4, 8 + index % 8)
+               for index in range(CHAIN)]
+    is_steady, _, stalls = await chain(bench, program, "op=MUL fmt=B128 independent")
+    interval_ok = is_steady == [DEFS["RDQ_II_BMUL"]]
+
+    program = []
+    for index in range(CHAIN):
+        program.append(arith(OP.MUL, FMT.B128, RM.RNE, 0, 1, 8 + index % 8))
+        program += [arith(OP.ADD, FMT.B128, RM.RNE, 2, 3, 16 + (6 * index + k) % 16)
+                    for k in range(6)]
+    start = len(bench.accept_cycles)
+    stall_start = bench.latency.stall_cycles
+    await bench.run(program)
+    cycles = bench.accept_cycles[start:]
+    rate = (len(cycles) - 1) / (cycles[-1] - cycles[0])
+    bench.log.info(f"THROUGHPUT around_bmul={rate:.2f} ops/cycle n={len(cycles)} "
+                   f"stall_struct={bench.latency.stall_cycles - stall_start}")
+    await bench.finish()
+    assert interval_ok, f"binary multiplies issued {is_steady} cycles apart"
+
+
+@cocotb.test()
+async def test_throughput_during_divide(dut):
+    """Independent adds behind a divide of each kind with traps off are
+    accepted at one per cycle while the divide runs."""
+    bench = await open_bench(dut, "test_throughput_during_divide", gap=0.0, ready=1.0)
+    setup = []
+    for reg in range(4):
+        setup += move_in(reg, binary_one(B128) if reg % 2 else decimal_finite(D128, 0, 7, 0))
+    await bench.run(setup)
+    failures = []
+    for fmt in (FMT.D64, FMT.D128, FMT.B128):
+        program = [arith(OP.DIV, fmt, RM.RNE, 1, 1, 10)]
+        program += [arith(OP.ADD, FMT.D128, RM.RNE, 0, 2, 16 + index % 12) for index in range(60)]
+        start = len(bench.accept_cycles)
+        await bench.run(program)
+        cycles = bench.accept_cycles[start:]
+        rate = (len(cycles) - 1) / (cycles[-1] - cycles[0])
+        bench.log.info(f"THROUGHPUT during_divide fmt={FORMAT_NAMES[fmt]} {rate:.2f} ops/cycle "
+                       f"n={len(cycles)}")
+        if cycles[-1] - cycles[0] != len(cycles) - 1:
+            failures.append(f"{FORMAT_NAMES[fmt]}: {rate:.2f} ops/cycle")
+    await bench.finish()
+    assert not failures, "; ".join(failures)

@@ -7,6 +7,7 @@ import cocotb
 from rdq_model.seeding import seeded
 
 from rdq_tb.bench import RANDOM_OPS, open_bench
+from rdq_tb.built import pairs as built_pairs
 from rdq_tb.encodings import FMT
 from rdq_tb.program import RandomStream, StreamMix
 
@@ -67,3 +68,32 @@ async def test_random_decimal128(dut):
     most likely to break alignment and rounding."""
     mix = StreamMix(formats=(FMT.D128,), dependent=0.3, reload=0.2, dynamic=0.3)
     await random_run(dut, "test_random_decimal128", mix, gap=0.1, ready=0.8, share=0.15)
+
+
+@cocotb.test()
+async def test_random_every_built_class(dut):
+    """Every built opcode and format and every operand class, with trap
+    enables, issue and retire backpressure, and resets under traffic."""
+    name = "test_random_every_built_class"
+    bench = await open_bench(dut, name, gap=0.2, ready=0.6, ack_delay=(0, 10))
+    rng = seeded(name)
+    mix = StreamMix(dependent=0.5, reload=0.2, control_write=0.03, trap_enable=0.4,
+                    illegal=0.01, dynamic=0.3)
+    stream = RandomStream(rng, mix)
+    drawn = set()
+    total = max(400, RANDOM_OPS // 10)
+    sent = 0
+    while sent < total:
+        chunk = stream.take(min(200, total - sent))
+        drawn |= {(instr.opcode, instr.fmt) for instr in chunk}
+        sent += len(chunk)
+        bench.push(chunk)
+        await bench.wait_cycles(rng.randint(50, 250))
+        if rng.random() < 0.3:
+            bench.issue.queue.clear()
+            await bench.reset(rng.randint(2, 5))
+        while len(bench.issue.queue) > 50:
+            await bench.wait_cycles(10)
+    await bench.finish()
+    missing = set(built_pairs()) - drawn
+    assert not missing, f"built operations never drawn: {sorted(missing)}"

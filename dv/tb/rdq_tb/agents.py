@@ -238,10 +238,13 @@ class MemoryRequest:
         return low < other_high and other_low < high
 
 
+MAX_LOADS = 8
+
+
 class L1Model:
     """Accepts requests with random ready, performs them after random delays,
-    reorders only requests whose byte ranges do not overlap, and forgets its
-    pending work at reset."""
+    reorders only requests whose byte ranges do not overlap, and at reset
+    performs the stores it has accepted and forgets its loads."""
 
     def __init__(self, dut, rng):
         self.rng = rng
@@ -258,22 +261,46 @@ class L1Model:
         self.response_error = dut.mrsp_error
         self.expect_requests = False
         self.ready_probability = 0.7
+        self.ready_forced = None
         self.delay = (1, 20)
         self.stray_probability = 0.0
+        self.replay_late = False
         self.error_addresses = set()
         self.memory = {}
         self.pending = []
+        self.late = []
         self.performed_stores = []
+        self.accepted_log = []
+        self.response_log = []
+        self.offered = None
         self.requests = 0
         self.sequence = 0
         self.driven_ready = None
         self.driven_response = None
 
+    def preload(self, address, data, size):
+        for offset in range(size):
+            self.memory[address + offset] = (data >> (8 * offset)) & 0xFF
+
+    def outstanding_tags(self):
+        return {request.tag for request in self.pending if not request.write}
+
     def reset(self):
+        """The L1 shares the block's reset. A store it accepted was already
+        reported, so it is performed; a load it accepted is never answered,
+        unless late responses are replayed on purpose."""
+        for request in self.pending:
+            if request.write:
+                self._perform(request)
+            elif self.replay_late:
+                self.late.append(request)
         self.pending.clear()
+        self.offered = None
 
     def drive(self, cycle):
         ready = 1 if self.rng.random() < self.ready_probability else 0
+        if self.ready_forced is not None:
+            ready = self.ready_forced
         if ready != self.driven_ready:
             self.request_ready.value = ready
             self.driven_ready = ready
@@ -282,22 +309,36 @@ class L1Model:
         eligible = [request for index, request in enumerate(self.pending)
                     if request.due <= cycle
                     and not any(older.overlaps(request) for older in self.pending[:index])]
+        stores = [request for request in eligible if request.write]
+        for request in stores:
+            self.pending.remove(request)
+            self._perform(request)
+        eligible = [request for request in eligible if not request.write]
         if eligible:
             request = self.rng.choice(eligible)
             self.pending.remove(request)
             response = self._perform(request)
+            self.response_log.append((cycle, request))
 
-        # A stray response must never carry the tag of an outstanding load.
-        if (response is None and self.rng.random() < self.stray_probability
-                and not any(not request.write for request in self.pending)):
-            response = (self.rng.getrandbits(3), self.rng.getrandbits(128),
-                        self.rng.random() < 0.5)
+        # A late response from before a reset, or a stray one, must never
+        # carry the tag of an outstanding load.
+        busy = self.outstanding_tags()
+        if response is None and self.late:
+            request = self.late[0]
+            if request.tag not in busy:
+                self.late.pop(0)
+                response = (request.tag, self.rng.getrandbits(128), self.rng.random() < 0.3)
+        if response is None and self.rng.random() < self.stray_probability:
+            free = [tag for tag in range(MAX_LOADS) if tag not in busy]
+            if free:
+                response = (self.rng.choice(free), self.rng.getrandbits(128),
+                            self.rng.random() < 0.5)
         if response is None:
             if self.driven_response is not False:
                 self.response_valid.value = 0
                 self.response_tag.value = self.rng.getrandbits(3)
                 self.response_data.value = self.rng.getrandbits(128)
-                self.response_error.value = 0
+                self.response_error.value = self.rng.getrandbits(1)
                 self.driven_response = False
         else:
             tag, data, failed = response
@@ -317,6 +358,8 @@ class L1Model:
         data = 0
         for offset in range(high - low):
             data |= self.memory.get(low + offset, 0) << (8 * offset)
+        # Bytes above the access size are ignored by the block
+        data |= self.rng.getrandbits(128) >> (8 * (high - low)) << (8 * (high - low))
         return request.tag, data, low in self.error_addresses
 
     def sample(self, cycle, error):
@@ -325,25 +368,43 @@ class L1Model:
             error("mreq_valid is X")
             return None
         if not valid:
+            if self.offered is not None:
+                error(f"memory request withdrawn before mreq_ready: {self.offered}")
+            self.offered = None
             return None
         if not self.expect_requests:
             error("memory request seen while no load or store was issued")
-        if not self.driven_ready:
-            return None
         fields = [read(handle) for handle in (self.request_write, self.request_size,
                                               self.request_address, self.request_tag,
                                               self.request_data)]
         if None in fields:
             error(f"memory request fields carry X: {fields}")
             fields = [value or 0 for value in fields]
+        if self.offered is not None and tuple(fields) != self.offered:
+            error(f"memory request changed before mreq_ready: {self.offered} -> {tuple(fields)}")
+        if not self.driven_ready:
+            self.offered = tuple(fields)
+            return None
+        self.offered = None
         write, size, address, tag, data = fields
         if size not in SIZE_BYTES:
             error(f"memory request size {size} is not defined")
         elif address % SIZE_BYTES[size]:
             error(f"memory request address {address:#x} is not aligned to {SIZE_BYTES[size]}")
+        elif write and data >> (8 * SIZE_BYTES[size]):
+            error(f"store data {data:#x} has bytes above size {SIZE_BYTES[size]} set")
+        if write and tag:
+            error(f"store request carries tag {tag}")
+        if not write:
+            busy = self.outstanding_tags()
+            if tag in busy:
+                error(f"load tag {tag} reused while outstanding")
+            if len(busy) >= MAX_LOADS:
+                error(f"ninth load accepted with {len(busy)} outstanding")
         request = MemoryRequest(self.sequence, write, size, address, tag, data,
                                 cycle + self.rng.randint(*self.delay))
         self.sequence += 1
         self.requests += 1
         self.pending.append(request)
+        self.accepted_log.append((cycle, request))
         return request

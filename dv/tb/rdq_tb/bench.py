@@ -15,9 +15,10 @@ from cocotb.triggers import ReadOnly, RisingEdge, Timer
 from rdq_model import Model
 from rdq_model.seeding import run_seed, seed_key, seed_origin
 
-from .agents import IssueDriver, L1Model, RetireMonitor, TrapAckDriver, read, read_bytes
+from .agents import (SIZE_BYTES, IssueDriver, L1Model, RetireMonitor, TrapAckDriver, read,
+                     read_bytes)
 from .checkers import LatencyMonitor, Scoreboard, producer_text
-from .encodings import NREG
+from .encodings import NREG, OP
 from .program import read_control, read_out
 
 CLOCK_PERIOD_PS = 2352
@@ -97,6 +98,9 @@ class Bench:
         self.trap = TrapAckDriver(dut, random.Random(streams.getrandbits(32)))
         self.l1 = L1Model(dut, random.Random(streams.getrandbits(32)))
         self.scoreboard = Scoreboard(self.model, self.error)
+        self.scoreboard.load_error = lambda op: (op.host & ((1 << 64) - 1)) in self.l1.error_addresses
+        self.scoreboard.memory_default = lambda address: self.l1.memory.get(address, 0)
+        self.stores_checked = 0
         self.latency = LatencyMonitor(self.model, self.error)
         self.observe = (dut.obs_is_fire, dut.obs_is_tag, dut.obs_stall_struct)
 
@@ -191,6 +195,8 @@ class Bench:
         self.scoreboard.clear()
         self.latency.clear()
         self.l1.reset()
+        self.model.mem = dict(self.l1.memory)
+        self.stores_checked = 0
         self.trap.clear()
         self.trap.pulse = False
         self.retire.clear()
@@ -298,6 +304,8 @@ class Bench:
         if taken is not None:
             instr, tag = taken
             op, report = self.scoreboard.accept(instr, tag, cycle)
+            if instr.opcode in (OP.LD, OP.ST) and self.model.is_legal(op):
+                self.l1.expect_requests = True
             if TRACE:
                 self.log.info(f"cycle {cycle}: accept tag={tag} {instr.text()} -> {report}")
             if report is not None and report.trap:
@@ -390,8 +398,12 @@ class Bench:
             valid = read(self.l1.request_valid)
             if self.checking_outputs and valid != 0:
                 self.error(f"cycle {cycle}: mreq_valid is {valid} while rst_n is low")
-        elif self.l1.sample(cycle, lambda message: self.error(f"cycle {cycle}: {message}")):
-            progress = True
+        else:
+            request = self.l1.sample(cycle, lambda message: self.error(f"cycle {cycle}: {message}"))
+            if request is not None:
+                progress = True
+                if request.write:
+                    self._check_store(cycle, request)
 
         # Watchdog
         waiting = self.issue.busy or bool(self.scoreboard.expected) or self.trap.outstanding
@@ -404,6 +416,22 @@ class Bench:
                 self.error(f"cycle {cycle}: watchdog, no transfer for {WATCHDOG_CYCLES} cycles "
                            f"with {len(self.scoreboard.expected)} reports outstanding "
                            f"and issue {'waiting' if self.issue.busy else 'idle'}")
+
+    def _check_store(self, cycle, request):
+        """Stores leave in program order, each one a committed store of the
+        model with its address, size and data."""
+        stores = self.model.stores
+        if self.stores_checked >= len(stores):
+            self.error(f"cycle {cycle}: store request {request.address:#x} with no committed "
+                       f"store left in the model")
+            return
+        address, size, data = stores[self.stores_checked]
+        self.stores_checked += 1
+        seen = (request.address, SIZE_BYTES.get(request.size), request.data)
+        if seen != (address, size, data):
+            self.error(f"cycle {cycle}: store request address={seen[0]:#x} bytes={seen[1]} "
+                       f"data={seen[2]:#x}, model address={address:#x} bytes={size} "
+                       f"data={data:#x}")
 
     # ------------------------------------------------------------------------
     # Trap tracking

@@ -6,7 +6,10 @@ from collections import deque
 
 from rdq_model import Op
 
-from .encodings import CAUSE_NAMES, WRITES_REGISTER, flag_text, latency_class
+from .encodings import CAUSE_NAMES, OP, WRITES_REGISTER, flag_text, latency_class
+
+LOAD = OP.LD
+ACCESS_BYTES = {0: 4, 1: 8, 2: 16, 3: 8, 4: 16}
 
 
 def report_text(tag, flags, trap, cause, host):
@@ -38,6 +41,9 @@ class Scoreboard:
         self.traps = 0
         self.mismatches = 0
         self.last_cause = None
+        self.load_error = lambda op: False
+        self.memory_default = lambda address: 0
+        self.observed = []
 
     def clear(self):
         self.expected.clear()
@@ -49,7 +55,15 @@ class Scoreboard:
                 src1=instr.src1, src2=instr.src2, dst=instr.dst, tag=tag,
                 host=instr.host)
         sources = (model.regs[instr.src0], model.regs[instr.src1])
-        report = model.issue(op)
+        load_error = False
+        if instr.opcode == LOAD and model.is_legal(op) and not model.trap_pending:
+            # Bytes no store has written read as the L1's initial contents
+            address, size = op.host, ACCESS_BYTES[op.fmt]
+            for byte in range(address, address + size):
+                if byte not in model.mem:
+                    model.mem[byte] = self.memory_default(byte)
+            load_error = self.load_error(op)
+        report = model.issue(op, load_error) if instr.opcode == LOAD else model.issue(op)
         self.accepted += 1
         if report is None:
             self.discarded += 1
@@ -70,6 +84,7 @@ class Scoreboard:
             self.error(f"cycle {cycle}: extra report {report_text(seen.tag, seen.flags, seen.trap, seen.cause, seen.host)}")
             return None
         report, instr, issued, context = self.expected.popleft()
+        self.observed.append((cycle, report.tag, instr))
         wanted = (report.tag, report.flags, int(report.trap), report.cause, report.host)
         got = (seen.tag, seen.flags, seen.trap, seen.cause, seen.host)
         if report.trap:

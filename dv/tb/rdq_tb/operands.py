@@ -3,6 +3,7 @@
 # ============================================================================
 
 from dataclasses import dataclass
+from fractions import Fraction
 
 from .encodings import FMT
 
@@ -324,3 +325,40 @@ def random_operand(rng, fmt):
     if fmt in DECIMAL:
         return random_decimal(rng, DECIMAL[fmt])
     return random_binary(rng, BINARY[fmt])
+
+
+# ----------------------------------------------------------------------------
+# Exact binary128 values
+# ----------------------------------------------------------------------------
+B128_EMIN = -16382
+B128_FRACTION = 112
+
+
+def binary128_exact(value):
+    """Encoding of a rational that binary128 holds exactly, normal or
+    subnormal. Raises ValueError for a value that would need rounding."""
+    value = Fraction(value)
+    if value == 0:
+        return 0
+    sign = 1 if value < 0 else 0
+    value = abs(value)
+    exponent = value.numerator.bit_length() - value.denominator.bit_length()
+    if Fraction(2) ** exponent > value:
+        exponent -= 1
+    exponent = max(exponent, B128_EMIN)
+    significand = value / Fraction(2) ** (exponent - B128_FRACTION)
+    if significand.denominator != 1:
+        raise ValueError(f"{value} is not exact in binary128")
+    significand = significand.numerator
+    if significand >> (B128_FRACTION + 1):
+        raise ValueError(f"{value} is out of binary128 range")
+    biased = 0 if significand >> B128_FRACTION == 0 else exponent + 16383
+    if biased >= B128.max_biased:
+        raise ValueError(f"{value} is out of binary128 range")
+    return binary_word(B128, sign, biased, significand & ((1 << B128_FRACTION) - 1))
+
+
+def binary128_random(rng, exponent, sign=None):
+    """Normal binary128 value with a random significand in [2^e, 2^(e+1))."""
+    sign = rng.getrandbits(1) if sign is None else sign
+    return binary_word(B128, sign, exponent + 16383, rng.getrandbits(B128_FRACTION))

@@ -4,11 +4,13 @@
 
 from dataclasses import dataclass
 
-from .encodings import (ARITH_FORMATS, LEGAL_FORMATS, NREG, OP, OPCODE_NAMES,
-                        FORMAT_NAMES, ROUNDING_NAMES, RM, control_value)
+from .built import pairs as built_pairs
+from .encodings import (FMT, LEGAL_FORMATS, NREG, OP, OPCODE_NAMES,
+                        FORMAT_NAMES, ROUNDING_NAMES, RM, WRITES_REGISTER, control_value)
 from .operands import random_operand
 
 MASK64 = (1 << 64) - 1
+ACCESS_BYTES = {FMT.D32: 4, FMT.D64: 8, FMT.B64: 8, FMT.D128: 16, FMT.B128: 16}
 
 
 @dataclass
@@ -38,6 +40,42 @@ class Instr:
 # ----------------------------------------------------------------------------
 def arith(opcode, fmt, rm, src0, src1, dst, note=""):
     return Instr(opcode, fmt, rm, src0, src1, 0, dst, 0, note)
+
+
+def fma(rm, src0, src1, src2, dst, note=""):
+    return Instr(OP.FMA, FMT.B128, rm, src0, src1, src2, dst, 0, note)
+
+
+def unary(opcode, fmt, rm, src0, dst, note=""):
+    return Instr(opcode, fmt, rm, src0, 0, 0, dst, 0, note)
+
+
+def from_host(opcode, fmt, rm, value, dst, note=""):
+    """CVTSF, CVTUF and SCALEB take an integer on the host data."""
+    return Instr(opcode, fmt, rm, 0, 0, 0, dst, value & MASK64, note)
+
+
+def scaleb(fmt, rm, src0, count, dst, note=""):
+    return Instr(OP.SCALEB, fmt, rm, src0, 0, 0, dst, count & MASK64, note)
+
+
+def load(fmt, address, dst, note=""):
+    return Instr(OP.LD, fmt, 0, 0, 0, 0, dst, address & MASK64, note)
+
+
+def store(fmt, src0, address, note=""):
+    return Instr(OP.ST, fmt, 0, src0, 0, 0, 0, address & MASK64, note)
+
+
+# Register operands per opcode, the rest come from the host data
+SOURCES = {OP.FMA: 3, OP.CVTSF: 0, OP.CVTUF: 0, OP.LD: 0}
+SOURCES.update({opcode: 1 for opcode in (
+    OP.RINT, OP.RINTX, OP.SCALEB, OP.LOGB, OP.CLASS, OP.NEG, OP.ABS, OP.SQRT,
+    OP.CVTW, OP.CVTN, OP.CVTFS, OP.CVTFU, OP.ST)})
+
+
+def source_count(opcode):
+    return SOURCES.get(opcode, 2)
 
 
 def move_in(reg, value, high_first=False):
@@ -84,35 +122,65 @@ class Case:
     fmt:       int
     attribute: tuple
     a:         int
-    b:         int
+    b:         int = 0
     name:      str = ""
+    c:         int = 0
+    host:      int = 0
+
+
+OPERAND_REGS = 16
 
 
 def case_program(cases, enables=0, batch=8):
     """Load operands, run each case into its own register and read it back.
 
     Cases are grouped by rounding attribute so that the control register is
-    written only when the dynamic mode changes.
+    written only when the dynamic mode changes. A group holds at most batch
+    cases and as many as their operands fit in r0 to r15, and its results go
+    to r16 upward.
     """
     program = []
     mode = None
     ordered = sorted(cases, key=lambda case: case.attribute[1] if case.attribute[0] == RM.DYN else -1)
-    for start in range(0, len(ordered), batch):
-        group = ordered[start:start + batch]
-        for index, case in enumerate(group):
-            program += move_in(2 * index, case.a)
-            program += move_in(2 * index + 1, case.b)
-        for index, case in enumerate(group):
+    start = 0
+    while start < len(ordered):
+        group = []
+        used = 0
+        while (start + len(group) < len(ordered) and len(group) < batch
+               and used + max(1, source_count(ordered[start + len(group)].opcode)) <= OPERAND_REGS):
+            used += max(1, source_count(ordered[start + len(group)].opcode))
+            group.append(ordered[start + len(group)])
+        start += len(group)
+
+        # Operands
+        placed = []
+        reg = 0
+        for case in group:
+            values = (case.a, case.b, case.c)[:source_count(case.opcode)]
+            regs = []
+            for value in values:
+                program += move_in(reg, value)
+                regs.append(reg)
+                reg += 1
+            if not regs:
+                reg += 1
+            placed.append(regs + [0] * (3 - len(regs)))
+
+        # Operations
+        for index, (case, regs) in enumerate(zip(group, placed)):
             rm, wanted = case.attribute
             if rm == RM.DYN and wanted != mode:
                 program.append(write_control(control_value(enables, 0, wanted),
                                              note=f"mode {ROUNDING_NAMES[wanted]}"))
                 mode = wanted
             note = f"{case.name} {attribute_text(case.attribute)}".strip()
-            program.append(arith(case.opcode, case.fmt, rm, 2 * index, 2 * index + 1,
-                                 16 + index, note=note))
-        for index in range(len(group)):
-            program += read_out(16 + index)
+            program.append(Instr(case.opcode, case.fmt, rm, regs[0], regs[1], regs[2],
+                                 OPERAND_REGS + index, case.host & MASK64, note))
+
+        # Results
+        for index, case in enumerate(group):
+            if case.opcode in WRITES_REGISTER:
+                program += read_out(OPERAND_REGS + index)
     return program
 
 
@@ -175,8 +243,9 @@ def preloaded_sweep(fmt, named, opcodes=(OP.ADD, OP.SUB), attributes=None,
 # ----------------------------------------------------------------------------
 @dataclass
 class StreamMix:
-    opcodes:       tuple = (OP.ADD, OP.SUB)
-    formats:       tuple = ARITH_FORMATS
+    opcodes:       tuple = None
+    formats:       tuple = None
+    pairs:         tuple = None
     dependent:     float = 0.3
     reload:        float = 0.08
     readback:      float = 0.04
@@ -185,6 +254,44 @@ class StreamMix:
     illegal:       float = 0.005
     trap_enable:   float = 0.0
     dynamic:       float = 0.2
+    memory_base:   int = 0x1000
+    memory_span:   int = 512
+    misaligned:    float = 0.02
+
+    def __post_init__(self):
+        if self.pairs is None:
+            table = built_pairs()
+            self.pairs = tuple((opcode, fmt) for opcode, fmt in table
+                               if (self.opcodes is None or opcode in self.opcodes)
+                               and (self.formats is None or fmt in self.formats))
+        if not self.pairs:
+            raise ValueError("stream mix selects no built operation")
+        self.opcodes = tuple(sorted({opcode for opcode, _ in self.pairs}))
+        self.formats = tuple(sorted({fmt for _, fmt in self.pairs}))
+
+
+# Integers at the edges of the 64-bit and decimal coefficient ranges
+def random_integer(rng):
+    choice = rng.randrange(6)
+    if choice == 0:
+        return rng.choice((0, 1, MASK64, 1 << 63, (1 << 63) - 1, (1 << 63) + 1))
+    if choice == 1:
+        return (10 ** rng.choice((15, 16, 17, 19)) + rng.randint(-3, 3)) & MASK64
+    if choice == 2:
+        return -rng.randint(1, 1 << 63) & MASK64
+    if choice == 3:
+        return rng.getrandbits(rng.randint(1, 64))
+    return rng.getrandbits(64)
+
+
+def random_count(rng, fmt):
+    limit = 800 if fmt == FMT.D64 else 12356
+    choice = rng.randrange(5)
+    if choice == 0:
+        return rng.choice((0, limit, -limit, limit + 1, -limit - 1, 1 << 63, (1 << 63) - 1))
+    if choice == 1:
+        return rng.randint(-40, 40)
+    return rng.randint(-limit - 50, limit + 50)
 
 
 class RandomStream:
@@ -220,14 +327,37 @@ class RandomStream:
             return Instr(opcode, rng.randrange(8), rng.randrange(8), rng.randrange(32),
                          rng.randrange(32), rng.randrange(32), rng.randrange(32),
                          rng.getrandbits(64), note="illegal opcode")
-        opcode = rng.choice(self.mix.opcodes)
+        opcode, fmt = rng.choice(self.mix.pairs)
         if choice == 1:
             fmt = rng.choice([code for code in range(8) if code not in LEGAL_FORMATS[opcode]])
             return arith(opcode, fmt, 0, self._source(), self._source(),
                          rng.randrange(NREG), note="illegal format")
-        return arith(opcode, rng.choice(self.mix.formats), rng.choice((5, 6)),
+        return arith(opcode, fmt, rng.choice((5, 6)),
                      self._source(), self._source(), rng.randrange(NREG),
                      note="illegal rounding")
+
+    def _address(self, fmt):
+        rng = self.rng
+        size = ACCESS_BYTES[fmt]
+        address = self.mix.memory_base + rng.randrange(self.mix.memory_span // size) * size
+        if rng.random() < self.mix.misaligned:
+            address += rng.randrange(1, size)
+        return address
+
+    def operation(self, opcode, fmt, rm, dst):
+        """One random operation of a given kind, its register sources drawn
+        from recent destinations with the dependent share."""
+        rng = self.rng
+        sources = [self._source() for _ in range(3)]
+        if opcode in (OP.CVTSF, OP.CVTUF):
+            return from_host(opcode, fmt, rm, random_integer(rng), dst, note="random")
+        if opcode == OP.SCALEB:
+            return scaleb(fmt, rm, sources[0], random_count(rng, fmt), dst, note="random")
+        if opcode == OP.LD:
+            return load(fmt, self._address(fmt), dst, note="random")
+        if opcode == OP.ST:
+            return store(fmt, sources[0], self._address(fmt), note="random")
+        return Instr(opcode, fmt, rm, sources[0], sources[1], sources[2], dst, 0, "random")
 
     def next(self):
         rng = self.rng
@@ -252,9 +382,10 @@ class RandomStream:
             return [self._illegal()]
         rm = RM.DYN if rng.random() < mix.dynamic else rng.randint(0, 4)
         dst = rng.randrange(NREG)
-        instr = arith(rng.choice(mix.opcodes), rng.choice(mix.formats), rm,
-                      self._source(), self._source(), dst, note="random")
-        self._remember(dst)
+        opcode, fmt = rng.choice(mix.pairs)
+        instr = self.operation(opcode, fmt, rm, dst)
+        if opcode in WRITES_REGISTER:
+            self._remember(dst)
         return [instr]
 
     def take(self, count):
