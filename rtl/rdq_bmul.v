@@ -1,5 +1,5 @@
 // ============================================================================
-// rdq_bmul.v : binary128 multiplier engine
+// rdq_bmul.v : binary multiplier, FMA and decimal integer conversions
 // ============================================================================
 module rdq_bmul (
     clk,
@@ -105,23 +105,30 @@ module rdq_bmul (
   input wire [BMUL_CLS_W-1:0] unp0_class_e2;
   input wire [RDQ_COEF_W-1:0] unp0_coef_e2;
   input wire [RDQ_EXP_W-1:0] unp0_exp_e2;
+  // Only the binary and decimal fields that the operations need are read
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [RDQ_LZC_W-1:0] unp0_lzc_e2;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [RDQ_BSIG_W-1:0] unp0_nsig_e2;
   input wire [RDQ_EXP_W-1:0] unp0_nexp_e2;
 
   input wire unp1_sign_e2;
   input wire [BMUL_CLS_W-1:0] unp1_class_e2;
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [RDQ_COEF_W-1:0] unp1_coef_e2;
   input wire [RDQ_EXP_W-1:0] unp1_exp_e2;
   input wire [RDQ_LZC_W-1:0] unp1_lzc_e2;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [RDQ_BSIG_W-1:0] unp1_nsig_e2;
   input wire [RDQ_EXP_W-1:0] unp1_nexp_e2;
 
   input wire unp2_sign_e2;
   input wire [BMUL_CLS_W-1:0] unp2_class_e2;
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [RDQ_COEF_W-1:0] unp2_coef_e2;
   input wire [RDQ_EXP_W-1:0] unp2_exp_e2;
   input wire [RDQ_LZC_W-1:0] unp2_lzc_e2;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [RDQ_BSIG_W-1:0] unp2_nsig_e2;
   input wire [RDQ_EXP_W-1:0] unp2_nexp_e2;
 
@@ -149,7 +156,13 @@ module rdq_bmul (
   // Start decode
   // ---------------------------------------------------------------------------
   wire bmul_b128_e2 = iss_format_e2 == RDQ_FMT_B128;
-  wire bmul_start_e2 = iss_valid_e2 & ~iss_flush & bmul_b128_e2 & (iss_opcode_e2 == RDQ_OP_MUL);
+  wire bmul_mul_e2 = iss_valid_e2 & ~iss_flush & bmul_b128_e2 & (iss_opcode_e2 == RDQ_OP_MUL);
+  wire bmul_fma_e2 = iss_valid_e2 & ~iss_flush & bmul_b128_e2 & (iss_opcode_e2 == RDQ_OP_FMA);
+  wire bmul_dec_e2 = (iss_format_e2 == RDQ_FMT_D64) | (iss_format_e2 == RDQ_FMT_D128);
+  wire bmul_cvt_op_e2 = (iss_opcode_e2 == RDQ_OP_CVTSF) | (iss_opcode_e2 == RDQ_OP_CVTUF) |
+      (iss_opcode_e2 == RDQ_OP_CVTFS) | (iss_opcode_e2 == RDQ_OP_CVTFU);
+  wire bmul_cvt_e2 = iss_valid_e2 & ~iss_flush & bmul_dec_e2 & bmul_cvt_op_e2;
+  wire bmul_start_e2 = bmul_mul_e2 | bmul_fma_e2 | bmul_cvt_e2;
 
   // ---------------------------------------------------------------------------
   // Special operands
@@ -209,6 +222,8 @@ module rdq_bmul (
   // ---------------------------------------------------------------------------
   reg bmul_busy;
   reg [BMUL_CNT_W-1:0] bmul_count;
+  reg bmul_fma;
+  reg bmul_cvt;
 
   wire bmul_last = bmul_busy & (bmul_count == BMUL_LAST);
 
@@ -216,7 +231,13 @@ module rdq_bmul (
     if (!rst_n) begin
       bmul_busy  <= 1'b0;
       bmul_count <= {BMUL_CNT_W{1'b0}};
+      bmul_fma   <= 1'b0;
+      bmul_cvt   <= 1'b0;
     end else begin
+      if (bmul_start_e2) begin
+        bmul_fma <= bmul_fma_e2;
+        bmul_cvt <= bmul_cvt_e2;
+      end
       if (iss_flush) begin
         bmul_busy  <= 1'b0;
         bmul_count <= {BMUL_CNT_W{1'b0}};
@@ -351,18 +372,98 @@ module rdq_bmul (
   end
 
   // ===========================================================================
+  // FMA fold cycles
+  // ===========================================================================
+  wire bmul_mul_done = bmul_last & ~bmul_fma & ~bmul_cvt;
+  wire bmul_fma_load = bmul_last & bmul_fma;
+  wire bmul_fma_done;
+  wire [RDQ_WIN_W-1:0] bmul_fma_win;
+  wire bmul_fma_sticky;
+  wire bmul_fma_sign;
+  wire [RDQ_EXP_W-1:0] bmul_fma_exp;
+  wire bmul_fma_spec;
+  wire [BMUL_CLS_W-1:0] bmul_fma_spec_class;
+  wire bmul_fma_spec_sign;
+  wire [RDQ_FLAG_W-1:0] bmul_fma_spec_flags;
+
+  rdq_bmul_fma u_fma (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .iss_flush     (iss_flush),
+      .fma_start_e2  (bmul_fma_e2),
+      .fma_rm_e2     (iss_rm_e2),
+      .fma_sign0_e2  (unp0_sign_e2),
+      .fma_sign1_e2  (unp1_sign_e2),
+      .fma_sign2_e2  (unp2_sign_e2),
+      .fma_class0_e2 (unp0_class_e2),
+      .fma_class1_e2 (unp1_class_e2),
+      .fma_class2_e2 (unp2_class_e2),
+      .fma_nexp0_e2  (unp0_nexp_e2),
+      .fma_nexp1_e2  (unp1_nexp_e2),
+      .fma_nexp2_e2  (unp2_nexp_e2),
+      .fma_nsig2_e2  (unp2_nsig_e2),
+      .fma_load      (bmul_fma_load),
+      .fma_product   (bmul_product),
+      .fma_done      (bmul_fma_done),
+      .fma_win       (bmul_fma_win),
+      .fma_sticky    (bmul_fma_sticky),
+      .fma_sign      (bmul_fma_sign),
+      .fma_exp       (bmul_fma_exp),
+      .fma_spec      (bmul_fma_spec),
+      .fma_spec_class(bmul_fma_spec_class),
+      .fma_spec_sign (bmul_fma_spec_sign),
+      .fma_spec_flags(bmul_fma_spec_flags)
+  );
+
+  // ===========================================================================
+  // Decimal integer conversions
+  // ===========================================================================
+  wire bmul_cvt_done = bmul_last & bmul_cvt;
+  wire [RDQ_WIN_W-1:0] bmul_cvt_win;
+  wire bmul_cvt_sticky;
+  wire bmul_cvt_sign;
+  wire [RDQ_EXP_W-1:0] bmul_cvt_exp;
+  wire bmul_cvt_spec;
+  wire [BMUL_CLS_W-1:0] bmul_cvt_spec_class;
+  wire bmul_cvt_spec_sign;
+  wire [RDQ_FLAG_W-1:0] bmul_cvt_spec_flags;
+
+  rdq_bmul_cvt u_cvt (
+      .clk           (clk),
+      .cvt_start_e2  (bmul_cvt_e2),
+      .cvt_opcode_e2 (iss_opcode_e2),
+      .cvt_format_e2 (iss_format_e2),
+      .cvt_host_e2   (iss_host_e2),
+      .cvt_sign_e2   (unp0_sign_e2),
+      .cvt_class_e2  (unp0_class_e2),
+      .cvt_coef_e2   (unp0_coef_e2),
+      .cvt_exp_e2    (unp0_exp_e2),
+      .cvt_step      (bmul_busy & ~bmul_last),
+      .cvt_win       (bmul_cvt_win),
+      .cvt_sticky    (bmul_cvt_sticky),
+      .cvt_sign      (bmul_cvt_sign),
+      .cvt_exp       (bmul_cvt_exp),
+      .cvt_spec      (bmul_cvt_spec),
+      .cvt_spec_class(bmul_cvt_spec_class),
+      .cvt_spec_sign (bmul_cvt_spec_sign),
+      .cvt_spec_flags(bmul_cvt_spec_flags)
+  );
+
+  // ===========================================================================
   // Hand-over to E4
   // ===========================================================================
+  // Operations started 7 cycles apart never finish in one cycle, so the
+  // three sources share the hand-over flops without arbitration.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bmul_valid_e4 <= 1'b0;
     end else begin
-      bmul_valid_e4 <= bmul_last & ~iss_flush;
+      bmul_valid_e4 <= (bmul_mul_done | bmul_cvt_done | bmul_fma_done) & ~iss_flush;
     end
   end
 
   always @(posedge clk) begin
-    if (bmul_last) begin
+    if (bmul_mul_done) begin
       bmul_sum_e4        <= bmul_win;
       bmul_carry_e4      <= {RDQ_WIN_W{1'b0}};
       bmul_cin_e4        <= 1'b0;
@@ -375,6 +476,32 @@ module rdq_bmul (
       bmul_spec_sign_e4  <= bmul_spec_sign;
       bmul_spec_pay_e4   <= {RDQ_COEF_W{1'b0}};
       bmul_spec_flags_e4 <= bmul_spec_flags;
+    end else if (bmul_cvt_done) begin
+      bmul_sum_e4        <= bmul_cvt_win;
+      bmul_carry_e4      <= {RDQ_WIN_W{1'b0}};
+      bmul_cin_e4        <= 1'b0;
+      bmul_sticky_e4     <= bmul_cvt_sticky;
+      bmul_sign_e4       <= bmul_cvt_sign;
+      bmul_exp_e4        <= bmul_cvt_exp;
+      bmul_pref_e4       <= {RDQ_EXP_W{1'b0}};
+      bmul_spec_e4       <= bmul_cvt_spec;
+      bmul_spec_class_e4 <= bmul_cvt_spec_class;
+      bmul_spec_sign_e4  <= bmul_cvt_spec_sign;
+      bmul_spec_pay_e4   <= {RDQ_COEF_W{1'b0}};
+      bmul_spec_flags_e4 <= bmul_cvt_spec_flags;
+    end else if (bmul_fma_done) begin
+      bmul_sum_e4        <= bmul_fma_win;
+      bmul_carry_e4      <= {RDQ_WIN_W{1'b0}};
+      bmul_cin_e4        <= 1'b0;
+      bmul_sticky_e4     <= bmul_fma_sticky;
+      bmul_sign_e4       <= bmul_fma_sign;
+      bmul_exp_e4        <= bmul_fma_exp;
+      bmul_pref_e4       <= {RDQ_EXP_W{1'b0}};
+      bmul_spec_e4       <= bmul_fma_spec;
+      bmul_spec_class_e4 <= bmul_fma_spec_class;
+      bmul_spec_sign_e4  <= bmul_fma_spec_sign;
+      bmul_spec_pay_e4   <= {RDQ_COEF_W{1'b0}};
+      bmul_spec_flags_e4 <= bmul_fma_spec_flags;
     end
   end
 

@@ -96,6 +96,16 @@ def reference(opcode, rm, a, b, c=0):
     return outcome.result, outcome.flags
 
 
+def fma_op(rm, a, b, c):
+    return dict(opcode=OP_FMA, rm=rm, a=a, b=b, c=c, expect=reference(OP_FMA, rm, a, b, c),
+                text=f"fma rm={rm} {a:#034x} * {b:#034x} + {c:#034x}")
+
+
+def mul_op(rm, a, b):
+    return dict(opcode=OP_MUL, rm=rm, a=a, b=b, expect=reference(OP_MUL, rm, a, b),
+                text=f"mul rm={rm} {a:#034x} * {b:#034x}")
+
+
 def window_of(a, b):
     """The exact product in the terms of the hand-over: window, sticky, exp."""
     sig_a, exp_a = normalized(a)
@@ -167,10 +177,12 @@ async def run_stream(dut, ops, name, flush_at=None, on_e4=None, spacing=INTERVAL
             on_e4(dut, expect_e4[cycle], failures)
         if cycle in expect_e8:
             op = expect_e8.pop(cycle)
-            got = (int(dut.pak_data_e8.value), int(dut.pak_flags_e8.value))
             checked += 1
-            if "expect" in op and got != op["expect"]:
-                failures.append((op["text"], got, op["expect"]))
+            # Operations checked only at the hand-over carry no E8 result.
+            if "expect" in op:
+                got = (int(dut.pak_data_e8.value), int(dut.pak_flags_e8.value))
+                if got != op["expect"]:
+                    failures.append((op["text"], got, op["expect"]))
         idle(dut)
         flush = cycle in flush_at
         dut.iss_flush.value = int(flush)

@@ -311,6 +311,7 @@ module rdq_bmul_chain (
       .clk              (clk),
       .rst_n            (rst_n),
       .iss_valid_e4     (1'b0),
+      .iss_opcode_e4    (iss_opcode_e4),
       .iss_format_e4    (iss_format_e4),
       .iss_rm_e4        (iss_rm_e4),
       .aln_x_e4         ({RDQ_WIN_W{1'b0}}),
@@ -374,8 +375,10 @@ module rdq_bmul_chain (
   rdq_rnd u_rnd (
       .clk              (clk),
       .rst_n            (rst_n),
+      .iss_opcode_e6    (chain_ctl_e6[RDQ_FMT_W+RDQ_RM_W+:RDQ_OPC_W]),
       .iss_format_e6    (chain_ctl_e6[RDQ_RM_W+:RDQ_FMT_W]),
       .iss_rm_e6        (chain_ctl_e6[RDQ_RM_W-1:0]),
+      .iss_opcode_e7    (chain_ctl_e7[RDQ_FMT_W+RDQ_RM_W+:RDQ_OPC_W]),
       .iss_format_e7    (chain_ctl_e7[RDQ_RM_W+:RDQ_FMT_W]),
       .iss_rm_e7        (chain_ctl_e7[RDQ_RM_W-1:0]),
       .add_h0_e6        (add_h0_e6),
