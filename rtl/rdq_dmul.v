@@ -1,0 +1,493 @@
+// ============================================================================
+// rdq_dmul.v : decimal64 and decimal128 iterative multiplier
+// ============================================================================
+module rdq_dmul (
+    clk,
+    rst_n,
+    iss_valid_e2,
+    iss_opcode_e2,
+    iss_format_e2,
+    iss_rm_e2,
+    iss_host_e2,
+    unp0_sign_e2,
+    unp0_class_e2,
+    unp0_coef_e2,
+    unp0_exp_e2,
+    unp0_lzc_e2,
+    unp0_nsig_e2,
+    unp0_nexp_e2,
+    unp1_sign_e2,
+    unp1_class_e2,
+    unp1_coef_e2,
+    unp1_exp_e2,
+    unp1_lzc_e2,
+    unp1_nsig_e2,
+    unp1_nexp_e2,
+    unp2_sign_e2,
+    unp2_class_e2,
+    unp2_coef_e2,
+    unp2_exp_e2,
+    unp2_lzc_e2,
+    unp2_nsig_e2,
+    unp2_nexp_e2,
+    iss_flush,
+    dmul_valid_e4,
+    dmul_sum_e4,
+    dmul_carry_e4,
+    dmul_cin_e4,
+    dmul_sticky_e4,
+    dmul_sign_e4,
+    dmul_exp_e4,
+    dmul_pref_e4,
+    dmul_spec_e4,
+    dmul_spec_class_e4,
+    dmul_spec_sign_e4,
+    dmul_spec_pay_e4,
+    dmul_spec_flags_e4
+);
+  `include "rdq_defs.vh"
+
+  // ---------------------------------------------------------------------------
+  // Widths
+  // ---------------------------------------------------------------------------
+  localparam integer DMUL_CLS_W = 3;
+  localparam integer DMUL_DIG_BITS = 4;
+  localparam integer DMUL_MULT_DIG = RDQ_DIG34 + 1;
+  localparam integer DMUL_MULT_W = DMUL_DIG_BITS * DMUL_MULT_DIG;
+  localparam integer DMUL_CNT_W = 6;
+  localparam integer DMUL_SH_W = 7;
+  localparam integer DMUL_WIDE_W = RDQ_EXP_W + 2;
+
+  // ---------------------------------------------------------------------------
+  // Window placement
+  // ---------------------------------------------------------------------------
+  // The adder rounds at l = max(2, pref - exp, qmin - exp) and clamps l at
+  // 35. A product far below qmin is moved down until qmin - exp is 35, and
+  // the digits that leave go into sticky.
+  localparam integer DMUL_LCASE = 2;
+  localparam integer DMUL_LTOP = RDQ_WIN_DIG - 1;
+  localparam integer DMUL_SUB_GAP = DMUL_LTOP - DMUL_LCASE;
+
+  // A decimal64 product sits 18 digits higher in the product field
+  localparam integer DMUL_D64_SKEW = RDQ_DIG34 - RDQ_DIG16;
+
+  // Field digit of the leading product digit, less the operand digit count
+  localparam integer DMUL_TOP_BASE = RDQ_DIG34 + DMUL_LCASE;
+
+  localparam integer DMUL_ITER128_VALUE = RDQ_DIG34 - 1;
+  localparam integer DMUL_ITER64_VALUE = RDQ_DIG16 - 1;
+  localparam integer DMUL_SH_MAX_VALUE = (1 << DMUL_SH_W) - 1;
+
+  localparam signed [DMUL_WIDE_W-1:0] DMUL_P128 = RDQ_DIG34[DMUL_WIDE_W-1:0];
+  localparam signed [DMUL_WIDE_W-1:0] DMUL_P64 = RDQ_DIG16[DMUL_WIDE_W-1:0];
+  localparam signed [DMUL_WIDE_W-1:0] DMUL_BIAS128 = RDQ_D128_BIAS[DMUL_WIDE_W-1:0];
+  localparam signed [DMUL_WIDE_W-1:0] DMUL_BIAS64 = RDQ_D64_BIAS[DMUL_WIDE_W-1:0];
+  localparam signed [DMUL_WIDE_W-1:0] DMUL_GAP = DMUL_SUB_GAP[DMUL_WIDE_W-1:0];
+  localparam signed [DMUL_WIDE_W-1:0] DMUL_LCASE_W = DMUL_LCASE[DMUL_WIDE_W-1:0];
+  localparam signed [DMUL_WIDE_W-1:0] DMUL_SKEW_W = DMUL_D64_SKEW[DMUL_WIDE_W-1:0];
+  localparam signed [DMUL_WIDE_W-1:0] DMUL_TOP_W = DMUL_TOP_BASE[DMUL_WIDE_W-1:0];
+  localparam signed [DMUL_WIDE_W-1:0] DMUL_SH_MAX = DMUL_SH_MAX_VALUE[DMUL_WIDE_W-1:0];
+  localparam signed [DMUL_WIDE_W-1:0] DMUL_ZERO = 0;
+
+  localparam [DMUL_CNT_W-1:0] DMUL_ITER128 = DMUL_ITER128_VALUE[DMUL_CNT_W-1:0];
+  localparam [DMUL_CNT_W-1:0] DMUL_ITER64 = DMUL_ITER64_VALUE[DMUL_CNT_W-1:0];
+
+  // ---------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------
+  input wire clk;
+  input wire rst_n;
+
+  input wire iss_valid_e2;
+  input wire [RDQ_OPC_W-1:0] iss_opcode_e2;
+  input wire [RDQ_FMT_W-1:0] iss_format_e2;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [RDQ_RM_W-1:0] iss_rm_e2;
+  input wire [RDQ_HOST_W-1:0] iss_host_e2;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  input wire unp0_sign_e2;
+  input wire [DMUL_CLS_W-1:0] unp0_class_e2;
+  input wire [RDQ_COEF_W-1:0] unp0_coef_e2;
+  input wire [RDQ_EXP_W-1:0] unp0_exp_e2;
+  input wire [RDQ_LZC_W-1:0] unp0_lzc_e2;
+  input wire unp1_sign_e2;
+  input wire [DMUL_CLS_W-1:0] unp1_class_e2;
+  input wire [RDQ_COEF_W-1:0] unp1_coef_e2;
+  input wire [RDQ_EXP_W-1:0] unp1_exp_e2;
+  input wire [RDQ_LZC_W-1:0] unp1_lzc_e2;
+
+  // Binary fields and the third operand are not used by a decimal multiply
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [RDQ_BSIG_W-1:0] unp0_nsig_e2;
+  input wire [RDQ_EXP_W-1:0] unp0_nexp_e2;
+  input wire [RDQ_BSIG_W-1:0] unp1_nsig_e2;
+  input wire [RDQ_EXP_W-1:0] unp1_nexp_e2;
+  input wire unp2_sign_e2;
+  input wire [DMUL_CLS_W-1:0] unp2_class_e2;
+  input wire [RDQ_COEF_W-1:0] unp2_coef_e2;
+  input wire [RDQ_EXP_W-1:0] unp2_exp_e2;
+  input wire [RDQ_LZC_W-1:0] unp2_lzc_e2;
+  input wire [RDQ_BSIG_W-1:0] unp2_nsig_e2;
+  input wire [RDQ_EXP_W-1:0] unp2_nexp_e2;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  input wire iss_flush;
+
+  output reg dmul_valid_e4;
+  output reg [RDQ_WIN_W-1:0] dmul_sum_e4;
+  output wire [RDQ_WIN_W-1:0] dmul_carry_e4;
+  output wire dmul_cin_e4;
+  output reg dmul_sticky_e4;
+  output reg dmul_sign_e4;
+  output reg [RDQ_EXP_W-1:0] dmul_exp_e4;
+  output reg [RDQ_EXP_W-1:0] dmul_pref_e4;
+  output reg dmul_spec_e4;
+  output reg [DMUL_CLS_W-1:0] dmul_spec_class_e4;
+  output reg dmul_spec_sign_e4;
+  output reg [RDQ_COEF_W-1:0] dmul_spec_pay_e4;
+  output reg [RDQ_FLAG_W-1:0] dmul_spec_flags_e4;
+
+  genvar digit;
+
+  // ===========================================================================
+  // E2
+  // ===========================================================================
+
+  // ---------------------------------------------------------------------------
+  // Start
+  // ---------------------------------------------------------------------------
+  wire dmul_d128_e2 = iss_format_e2 == RDQ_FMT_D128;
+  wire dmul_d64_e2 = iss_format_e2 == RDQ_FMT_D64;
+  wire dmul_start_e2 = iss_valid_e2 & (iss_opcode_e2 == RDQ_OP_MUL) &
+      (dmul_d128_e2 | dmul_d64_e2) & ~iss_flush;
+
+  // ---------------------------------------------------------------------------
+  // Special results
+  // ---------------------------------------------------------------------------
+  wire dmul_snan0_e2 = unp0_class_e2 == RDQ_CL_SNAN;
+  wire dmul_snan1_e2 = unp1_class_e2 == RDQ_CL_SNAN;
+  wire dmul_nan0_e2 = dmul_snan0_e2 | (unp0_class_e2 == RDQ_CL_QNAN);
+  wire dmul_nan1_e2 = dmul_snan1_e2 | (unp1_class_e2 == RDQ_CL_QNAN);
+  wire dmul_inf0_e2 = unp0_class_e2 == RDQ_CL_INF;
+  wire dmul_inf1_e2 = unp1_class_e2 == RDQ_CL_INF;
+  wire dmul_zero0_e2 = unp0_class_e2 == RDQ_CL_ZERO;
+  wire dmul_zero1_e2 = unp1_class_e2 == RDQ_CL_ZERO;
+
+  wire dmul_any_nan_e2 = dmul_nan0_e2 | dmul_nan1_e2;
+  wire dmul_clash_e2 = ~dmul_any_nan_e2 &
+      ((dmul_inf0_e2 & dmul_zero1_e2) | (dmul_zero0_e2 & dmul_inf1_e2));
+  wire dmul_pick1_e2 = ~dmul_snan0_e2 & (dmul_snan1_e2 | ~dmul_nan0_e2);
+  wire dmul_sign_e2 = unp0_sign_e2 ^ unp1_sign_e2;
+
+  wire dmul_spec_e2 = dmul_any_nan_e2 | dmul_inf0_e2 | dmul_inf1_e2;
+  wire [DMUL_CLS_W-1:0] dmul_spec_class_e2 = (dmul_any_nan_e2 | dmul_clash_e2) ? RDQ_CL_QNAN :
+      RDQ_CL_INF;
+  wire dmul_spec_sign_e2 = dmul_any_nan_e2 ? (dmul_pick1_e2 ? unp1_sign_e2 : unp0_sign_e2) :
+      (~dmul_clash_e2 & dmul_sign_e2);
+  wire [RDQ_COEF_W-1:0] dmul_spec_pay_e2 = ~dmul_any_nan_e2 ? {RDQ_COEF_W{1'b0}} :
+      dmul_pick1_e2 ? unp1_coef_e2 : unp0_coef_e2;
+
+  reg [RDQ_FLAG_W-1:0] dmul_spec_flags_e2;
+
+  always @* begin
+    dmul_spec_flags_e2 = {RDQ_FLAG_W{1'b0}};
+    dmul_spec_flags_e2[RDQ_FLAG_NV] = dmul_snan0_e2 | dmul_snan1_e2 | dmul_clash_e2;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Multiples
+  // ---------------------------------------------------------------------------
+  wire [DMUL_MULT_W-1:0] dmul_x1_e2;
+  wire [DMUL_MULT_W-1:0] dmul_x2_e2;
+  wire [DMUL_MULT_W-1:0] dmul_x3_e2;
+  wire [DMUL_MULT_W-1:0] dmul_x4_e2;
+  wire [DMUL_MULT_W-1:0] dmul_x5_e2;
+  wire [DMUL_MULT_W-1:0] dmul_x6_e2;
+  wire [DMUL_MULT_W-1:0] dmul_x7_e2;
+  wire [DMUL_MULT_W-1:0] dmul_x8_e2;
+  wire [DMUL_MULT_W-1:0] dmul_x9_e2;
+
+  rdq_dmul_mult u_mult (
+      .mult_x (unp0_coef_e2),
+      .mult_x1(dmul_x1_e2),
+      .mult_x2(dmul_x2_e2),
+      .mult_x3(dmul_x3_e2),
+      .mult_x4(dmul_x4_e2),
+      .mult_x5(dmul_x5_e2),
+      .mult_x6(dmul_x6_e2),
+      .mult_x7(dmul_x7_e2),
+      .mult_x8(dmul_x8_e2),
+      .mult_x9(dmul_x9_e2)
+  );
+
+  // ===========================================================================
+  // Iterations
+  // ===========================================================================
+
+  // ---------------------------------------------------------------------------
+  // Control
+  // ---------------------------------------------------------------------------
+  reg dmul_run;
+  reg dmul_last;
+  reg [DMUL_CNT_W-1:0] dmul_count;
+
+  wire dmul_run_done = dmul_run & (dmul_count == {DMUL_CNT_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dmul_run   <= 1'b0;
+      dmul_last  <= 1'b0;
+      dmul_count <= {DMUL_CNT_W{1'b0}};
+    end else if (iss_flush) begin
+      dmul_run   <= 1'b0;
+      dmul_last  <= 1'b0;
+      dmul_count <= {DMUL_CNT_W{1'b0}};
+    end else if (dmul_start_e2) begin
+      dmul_run   <= 1'b1;
+      dmul_last  <= 1'b0;
+      dmul_count <= dmul_d128_e2 ? DMUL_ITER128 : DMUL_ITER64;
+    end else begin
+      dmul_run   <= dmul_run & ~dmul_run_done;
+      dmul_last  <= dmul_run_done;
+      dmul_count <= dmul_run ? dmul_count - 1'b1 : dmul_count;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Operand registers
+  // ---------------------------------------------------------------------------
+  reg [DMUL_MULT_W-1:0] dmul_x1;
+  reg [DMUL_MULT_W-1:0] dmul_x2;
+  reg [DMUL_MULT_W-1:0] dmul_x3;
+  reg [DMUL_MULT_W-1:0] dmul_x4;
+  reg [DMUL_MULT_W-1:0] dmul_x5;
+  reg [DMUL_MULT_W-1:0] dmul_x6;
+  reg [DMUL_MULT_W-1:0] dmul_x7;
+  reg [DMUL_MULT_W-1:0] dmul_x8;
+  reg [DMUL_MULT_W-1:0] dmul_x9;
+  reg dmul_sign;
+  reg dmul_d128;
+  reg [RDQ_EXP_W-1:0] dmul_exp0;
+  reg [RDQ_EXP_W-1:0] dmul_exp1;
+  reg [RDQ_LZC_W-1:0] dmul_lzc0;
+  reg [RDQ_LZC_W-1:0] dmul_lzc1;
+  reg dmul_spec;
+  reg [DMUL_CLS_W-1:0] dmul_spec_class;
+  reg dmul_spec_sign;
+  reg [RDQ_COEF_W-1:0] dmul_spec_pay;
+  reg [RDQ_FLAG_W-1:0] dmul_spec_flags;
+
+  always @(posedge clk) begin
+    if (dmul_start_e2) begin
+      dmul_x1         <= dmul_x1_e2;
+      dmul_x2         <= dmul_x2_e2;
+      dmul_x3         <= dmul_x3_e2;
+      dmul_x4         <= dmul_x4_e2;
+      dmul_x5         <= dmul_x5_e2;
+      dmul_x6         <= dmul_x6_e2;
+      dmul_x7         <= dmul_x7_e2;
+      dmul_x8         <= dmul_x8_e2;
+      dmul_x9         <= dmul_x9_e2;
+      dmul_sign       <= dmul_sign_e2;
+      dmul_d128       <= dmul_d128_e2;
+      dmul_exp0       <= unp0_exp_e2;
+      dmul_exp1       <= unp1_exp_e2;
+      dmul_lzc0       <= unp0_lzc_e2;
+      dmul_lzc1       <= unp1_lzc_e2;
+      dmul_spec       <= dmul_spec_e2;
+      dmul_spec_class <= dmul_spec_class_e2;
+      dmul_spec_sign  <= dmul_spec_sign_e2;
+      dmul_spec_pay   <= dmul_spec_pay_e2;
+      dmul_spec_flags <= dmul_spec_flags_e2;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window placement
+  // ---------------------------------------------------------------------------
+  // The product has nd = P - lzc0 + P - lzc1 digits or one fewer. With the
+  // leading digit at window position P + 1 the shift of product digit 0 to
+  // window position 2 is nd - P, at least 0 so that a short product stays
+  // exact at its preferred exponent, and at least qmin - q - 33 so that the
+  // subnormal round position stays inside the window. The fine step for the
+  // shorter product is taken in the window cycle. The placement is worked
+  // out from the held operand fields during the iterations, which keeps it
+  // out of the E2 multiples cycle.
+  wire signed [DMUL_WIDE_W-1:0] dmul_exp0_wide = {2'b00, dmul_exp0};
+  wire signed [DMUL_WIDE_W-1:0] dmul_exp1_wide = {2'b00, dmul_exp1};
+  wire signed [DMUL_WIDE_W-1:0] dmul_lzc0_wide = {{(DMUL_WIDE_W - RDQ_LZC_W) {1'b0}}, dmul_lzc0};
+  wire signed [DMUL_WIDE_W-1:0] dmul_lzc1_wide = {{(DMUL_WIDE_W - RDQ_LZC_W) {1'b0}}, dmul_lzc1};
+  wire signed [DMUL_WIDE_W-1:0] dmul_bias = dmul_d128 ? DMUL_BIAS128 : DMUL_BIAS64;
+  wire signed [DMUL_WIDE_W-1:0] dmul_prec = dmul_d128 ? DMUL_P128 : DMUL_P64;
+
+  wire [RDQ_EXP_W-1:0] dmul_q = dmul_exp0 + dmul_exp1 - {dmul_bias[RDQ_EXP_W-2:0], 1'b0};
+  wire signed [DMUL_WIDE_W-1:0] dmul_long = dmul_prec - dmul_lzc0_wide - dmul_lzc1_wide;
+  wire signed [DMUL_WIDE_W-1:0] dmul_tiny = dmul_bias - dmul_exp0_wide - dmul_exp1_wide - DMUL_GAP;
+
+  wire signed [DMUL_WIDE_W-1:0] dmul_floor = (dmul_tiny > DMUL_ZERO) ? dmul_tiny : DMUL_ZERO;
+  wire dmul_long_wins = dmul_long > dmul_floor;
+  wire signed [DMUL_WIDE_W-1:0] dmul_down = dmul_long_wins ? dmul_long : dmul_floor;
+
+  wire [RDQ_EXP_W-1:0] dmul_exp_place = dmul_q + dmul_down[RDQ_EXP_W-1:0] -
+      DMUL_LCASE_W[RDQ_EXP_W-1:0];
+  wire signed [DMUL_WIDE_W-1:0] dmul_field_sh = dmul_d128 ? dmul_down : dmul_down + DMUL_SKEW_W;
+  wire [DMUL_SH_W-1:0] dmul_shift_place = (dmul_field_sh > DMUL_SH_MAX) ?
+      DMUL_SH_MAX[DMUL_SH_W-1:0] : dmul_field_sh[DMUL_SH_W-1:0];
+  wire [DMUL_SH_W-1:0] dmul_top_place = dmul_long[DMUL_SH_W-1:0] + DMUL_TOP_W[DMUL_SH_W-1:0];
+
+  reg [RDQ_EXP_W-1:0] dmul_pref;
+  reg [RDQ_EXP_W-1:0] dmul_exp;
+  reg [DMUL_SH_W-1:0] dmul_shift;
+  reg [DMUL_SH_W-1:0] dmul_top;
+  reg dmul_fine;
+
+  always @(posedge clk) begin
+    if (dmul_run) begin
+      dmul_pref  <= dmul_q;
+      dmul_exp   <= dmul_exp_place;
+      dmul_shift <= dmul_shift_place;
+      dmul_top   <= dmul_top_place;
+      dmul_fine  <= dmul_long_wins;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Multiple select
+  // ---------------------------------------------------------------------------
+  reg [ RDQ_COEF_W-1:0] dmul_mplr;
+  reg [DMUL_MULT_W-1:0] dmul_multiple;
+
+  always @* begin
+    case (dmul_mplr[DMUL_DIG_BITS-1:0])
+      4'd1:    dmul_multiple = dmul_x1;
+      4'd2:    dmul_multiple = dmul_x2;
+      4'd3:    dmul_multiple = dmul_x3;
+      4'd4:    dmul_multiple = dmul_x4;
+      4'd5:    dmul_multiple = dmul_x5;
+      4'd6:    dmul_multiple = dmul_x6;
+      4'd7:    dmul_multiple = dmul_x7;
+      4'd8:    dmul_multiple = dmul_x8;
+      4'd9:    dmul_multiple = dmul_x9;
+      default: dmul_multiple = {DMUL_MULT_W{1'b0}};
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Carry-save add and digit retire
+  // ---------------------------------------------------------------------------
+  // Each position holds a BCD digit and a carry of weight one, so a digit of
+  // the sum is at most 9 + 1 + 9 and its carry goes to the next position
+  // only. Position 0 takes no carry from below, so its digit is final and is
+  // shifted into the low half of the product.
+  reg [RDQ_COEF_W-1:0] dmul_acc_sum;
+  reg [RDQ_DIG34-1:0] dmul_acc_carry;
+  reg [RDQ_COEF_W-1:0] dmul_low;
+
+  wire [DMUL_MULT_W-1:0] dmul_new_sum;
+  wire [DMUL_MULT_DIG-1:0] dmul_new_carry;
+
+  generate
+    for (digit = 0; digit < DMUL_MULT_DIG; digit = digit + 1) begin : g_csa
+      wire [DMUL_DIG_BITS-1:0] held_sum;
+      wire held_carry;
+
+      if (digit < RDQ_DIG34) begin : g_held
+        assign held_sum   = dmul_acc_sum[digit*DMUL_DIG_BITS+:DMUL_DIG_BITS];
+        assign held_carry = dmul_acc_carry[digit];
+      end else begin : g_top
+        assign held_sum   = {DMUL_DIG_BITS{1'b0}};
+        assign held_carry = 1'b0;
+      end
+
+      wire [DMUL_DIG_BITS:0] total = {1'b0, held_sum} +
+          {1'b0, dmul_multiple[digit*DMUL_DIG_BITS+:DMUL_DIG_BITS]} + {4'b0000, held_carry};
+      wire wrap = total >= 5'd10;
+      wire [DMUL_DIG_BITS-1:0] fixed = total[DMUL_DIG_BITS-1:0] + 4'd6;
+
+      assign dmul_new_carry[digit] = wrap;
+      assign dmul_new_sum[digit*DMUL_DIG_BITS+:DMUL_DIG_BITS] = wrap ? fixed :
+          total[DMUL_DIG_BITS-1:0];
+    end
+  endgenerate
+
+  // The top position never carries out, because the running sum stays below
+  // 10^35.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire dmul_top_carry = dmul_new_carry[DMUL_MULT_DIG-1];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (dmul_start_e2) begin
+      dmul_mplr      <= unp1_coef_e2;
+      dmul_acc_sum   <= {RDQ_COEF_W{1'b0}};
+      dmul_acc_carry <= {RDQ_DIG34{1'b0}};
+      dmul_low       <= {RDQ_COEF_W{1'b0}};
+    end else if (dmul_run) begin
+      dmul_mplr      <= {{DMUL_DIG_BITS{1'b0}}, dmul_mplr[RDQ_COEF_W-1:DMUL_DIG_BITS]};
+      dmul_acc_sum   <= dmul_new_sum[DMUL_MULT_W-1:DMUL_DIG_BITS];
+      dmul_acc_carry <= dmul_new_carry[RDQ_DIG34-1:0];
+      dmul_low       <= {dmul_new_sum[DMUL_DIG_BITS-1:0], dmul_low[RDQ_COEF_W-1:DMUL_DIG_BITS]};
+    end
+  end
+
+  // ===========================================================================
+  // Window cycle
+  // ===========================================================================
+  wire [RDQ_WIN_W-1:0] dmul_win_digits;
+  wire dmul_win_sticky;
+  wire dmul_win_adjust;
+
+  rdq_dmul_win u_win (
+      .win_acc_sum  (dmul_acc_sum),
+      .win_acc_carry(dmul_acc_carry),
+      .win_low      (dmul_low),
+      .win_shift    (dmul_shift),
+      .win_top      (dmul_top),
+      .win_fine     (dmul_fine),
+      .win_digits   (dmul_win_digits),
+      .win_sticky   (dmul_win_sticky),
+      .win_adjust   (dmul_win_adjust)
+  );
+
+  wire [RDQ_EXP_W-1:0] dmul_exp_down = dmul_exp - 1'b1;
+  wire dmul_out = dmul_last & ~iss_flush;
+  wire dmul_out_finite = dmul_out & ~dmul_spec;
+
+  // ---------------------------------------------------------------------------
+  // Hand-over registers
+  // ---------------------------------------------------------------------------
+  // Every field is zero outside the result cycle, because the top ORs the
+  // engine bundles together.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dmul_valid_e4      <= 1'b0;
+      dmul_sticky_e4     <= 1'b0;
+      dmul_sign_e4       <= 1'b0;
+      dmul_spec_e4       <= 1'b0;
+      dmul_spec_class_e4 <= {DMUL_CLS_W{1'b0}};
+      dmul_spec_sign_e4  <= 1'b0;
+      dmul_spec_flags_e4 <= {RDQ_FLAG_W{1'b0}};
+    end else begin
+      dmul_valid_e4      <= dmul_out;
+      dmul_sticky_e4     <= dmul_out_finite & dmul_win_sticky;
+      dmul_sign_e4       <= dmul_out & dmul_sign;
+      dmul_spec_e4       <= dmul_out & dmul_spec;
+      dmul_spec_class_e4 <= dmul_out ? dmul_spec_class : {DMUL_CLS_W{1'b0}};
+      dmul_spec_sign_e4  <= dmul_out & dmul_spec_sign;
+      dmul_spec_flags_e4 <= dmul_out ? dmul_spec_flags : {RDQ_FLAG_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    dmul_sum_e4      <= dmul_out_finite ? dmul_win_digits : {RDQ_WIN_W{1'b0}};
+    dmul_exp_e4      <= ~dmul_out ? {RDQ_EXP_W{1'b0}} : dmul_win_adjust ? dmul_exp_down : dmul_exp;
+    dmul_pref_e4     <= dmul_out ? dmul_pref : {RDQ_EXP_W{1'b0}};
+    dmul_spec_pay_e4 <= dmul_out ? dmul_spec_pay : {RDQ_COEF_W{1'b0}};
+  end
+
+  // The window is fully resolved, so no carry-save half or carry-in is sent.
+  assign dmul_carry_e4 = {RDQ_WIN_W{1'b0}};
+  assign dmul_cin_e4   = 1'b0;
+
+endmodule
