@@ -1,0 +1,239 @@
+# ============================================================================
+# divbench.py : cycle driver and checker for the divide engine chain
+# ============================================================================
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from rdq_model import defs, ops
+
+K_BDIV = 62
+LAT_BDIV = 66
+EC_DELAY = 3
+FMT_B128 = defs.FMT_B128
+ALL_RM = (defs.RM_RNE, defs.RM_RTZ, defs.RM_RUP, defs.RM_RDN, defs.RM_RNA)
+RM_NAME = {defs.RM_RNE: "RNE", defs.RM_RTZ: "RTZ", defs.RM_RUP: "RUP", defs.RM_RDN: "RDN",
+           defs.RM_RNA: "RNA"}
+
+# ----------------------------------------------------------------------------
+# Binary128 operands
+# ----------------------------------------------------------------------------
+SIGN = 1 << 127
+EXP_SHIFT = 112
+FRAC_MASK = (1 << 112) - 1
+EXP_MAX = 0x7FFF
+QNAN_BIT = 1 << 111
+
+
+def b128(sign, exp, frac):
+    return (sign << 127) | (exp << EXP_SHIFT) | (frac & FRAC_MASK)
+
+
+def zero(sign=0):
+    return b128(sign, 0, 0)
+
+
+def inf(sign=0):
+    return b128(sign, EXP_MAX, 0)
+
+
+def qnan(sign=0, payload=1):
+    return b128(sign, EXP_MAX, QNAN_BIT | payload)
+
+
+def snan(sign=0, payload=1):
+    return b128(sign, EXP_MAX, (payload & (QNAN_BIT - 1)) or 1)
+
+
+def subnormal(rng, sign=None, bits=None):
+    sign = rng.getrandbits(1) if sign is None else sign
+    bits = rng.randrange(1, 113) if bits is None else bits
+    return b128(sign, 0, rng.getrandbits(bits) | (1 << (bits - 1)))
+
+
+def normal(rng, sign=None, e_lo=1, e_hi=0x7FFE):
+    sign = rng.getrandbits(1) if sign is None else sign
+    frac = rng.getrandbits(112)
+    roll = rng.random()
+    if roll < 0.05:
+        frac = FRAC_MASK
+    elif roll < 0.1:
+        frac = 0
+    elif roll < 0.15:
+        frac = rng.getrandbits(8) << rng.randrange(0, 104)
+    return b128(sign, rng.randrange(e_lo, e_hi + 1), frac)
+
+
+def class_name(word):
+    e = (word >> EXP_SHIFT) & EXP_MAX
+    frac = word & FRAC_MASK
+    if e == EXP_MAX:
+        if frac == 0:
+            return "inf"
+        return "qnan" if frac & QNAN_BIT else "snan"
+    if e == 0:
+        return "zero" if frac == 0 else "sub"
+    return "norm"
+
+
+# ----------------------------------------------------------------------------
+# Operations
+# ----------------------------------------------------------------------------
+class DivOp:
+    def __init__(self, opcode, rm, a, b=0, enables=0, fmt=FMT_B128):
+        self.opcode = opcode
+        self.fmt = fmt
+        self.rm = rm
+        self.a = a
+        self.b = b if opcode == defs.OP_DIV else 0
+        self.enables = enables
+        self.issue = None
+        self.cancelled = False
+
+    def expected(self):
+        if self.opcode == defs.OP_DIV:
+            return ops.execute(defs.OP_DIV, FMT_B128, self.rm, self.a, self.b)
+        return ops.execute(defs.OP_SQRT, FMT_B128, self.rm, self.a)
+
+    def text(self):
+        name = "DIV" if self.opcode == defs.OP_DIV else "SQRT"
+        operands = f"{self.a:#034x}" + (f" / {self.b:#034x}" if self.opcode == defs.OP_DIV else "")
+        return f"{name} fmt {self.fmt} {RM_NAME[self.rm]} {operands} (IS {self.issue})"
+
+
+# ----------------------------------------------------------------------------
+# Bench
+# ----------------------------------------------------------------------------
+async def start(dut):
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    idle(dut)
+    dut.cr_enables.value = 0
+    dut.iss_div_cancel.value = 0
+    dut.rst_n.value = 0
+    await RisingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+
+def idle(dut):
+    dut.iss_valid_e1.value = 0
+    dut.iss_opcode_e1.value = 0
+    dut.iss_format_e1.value = FMT_B128
+    dut.iss_rm_e1.value = 0
+    dut.iss_src0_e1.value = 0
+    dut.iss_src1_e1.value = 0
+    dut.iss_valid_e4.value = 0
+    dut.iss_opcode_e4.value = 0
+    dut.iss_format_e4.value = 0
+    dut.iss_rm_e4.value = 0
+
+
+class Timeline:
+    """Operations placed on IS cycles, with cancel pulses, run cycle by cycle.
+
+    The E1 inputs of an operation in IS in cycle t are driven in t + 1. The
+    bench stands in for the issue unit at E4: it drives the control line in
+    t + K_BDIV, the cycle the engine must present its result."""
+
+    def __init__(self, ec_check=None):
+        self.ops = []
+        self.cancels = set()
+        self.ec_check = ec_check
+        self.end = 0
+
+    def add(self, op, issue):
+        op.issue = issue
+        self.ops.append(op)
+        self.end = max(self.end, issue + LAT_BDIV + 2)
+
+    def cancel(self, cycle):
+        self.cancels.add(cycle)
+        self.end = max(self.end, cycle + LAT_BDIV + 2)
+
+    def resolve_cancels(self):
+        # A cancel in cycle c drops every divide whose E2 is at or before c
+        # and whose result has not reached E4, that is IS in [c - 61, c - 2].
+        for op in self.ops:
+            op.cancelled = any(op.issue + 2 <= c <= op.issue + K_BDIV - 1 for c in self.cancels)
+
+    async def run(self, dut, name):
+        self.resolve_cancels()
+        by_e1 = {op.issue + 1: op for op in self.ops}
+        by_ec = {op.issue + EC_DELAY: op for op in self.ops
+                 if not any(op.issue + 2 == c for c in self.cancels)}
+        by_e4 = {op.issue + K_BDIV: op for op in self.ops if not op.cancelled}
+        by_e8 = {op.issue + LAT_BDIV: op for op in self.ops if not op.cancelled}
+        failures = []
+        checked = 0
+        ec_checked = 0
+        for cycle in range(self.end):
+            await FallingEdge(dut.clk)
+
+            # Outputs of this cycle
+            valid = int(dut.div_valid_e4.value)
+            if valid != int(cycle in by_e4):
+                failures.append(f"cycle {cycle}: div_valid_e4 {valid}, expected "
+                                f"{int(cycle in by_e4)}"
+                                + (f" for {by_e4[cycle].text()}" if cycle in by_e4 else ""))
+            ec_valid = int(dut.div_ec_valid.value)
+            if ec_valid != int(cycle in by_ec):
+                failures.append(f"cycle {cycle}: div_ec_valid {ec_valid}, expected "
+                                f"{int(cycle in by_ec)}")
+            elif cycle in by_ec and self.ec_check is not None:
+                ec_checked += 1
+                op = by_ec[cycle]
+                want = self.ec_check(op)
+                got = int(dut.div_ec_ok.value)
+                if got != want:
+                    failures.append(f"{op.text()} enables {op.enables:05b}: div_ec_ok {got}, "
+                                    f"expected {want}")
+            if cycle in by_e8:
+                op = by_e8[cycle]
+                checked += 1
+                outcome = op.expected()
+                got_valid = int(dut.chain_valid_e8.value)
+                data = int(dut.pak_data_e8.value)
+                flags = int(dut.pak_flags_e8.value)
+                if (got_valid, data, flags) != (1, outcome.result, outcome.flags):
+                    failures.append(f"{op.text()}\n  got      {data:#034x} flags {flags:05b}"
+                                    f"\n  expected {outcome.result:#034x} flags "
+                                    f"{outcome.flags:05b}")
+
+            # Inputs of this cycle
+            idle(dut)
+            dut.iss_div_cancel.value = int(cycle in self.cancels)
+            if cycle in by_e1:
+                op = by_e1[cycle]
+                dut.iss_valid_e1.value = 1
+                dut.iss_opcode_e1.value = op.opcode
+                dut.iss_format_e1.value = op.fmt
+                dut.iss_rm_e1.value = op.rm
+                dut.iss_src0_e1.value = op.a
+                dut.iss_src1_e1.value = op.b
+                dut.cr_enables.value = op.enables
+            if cycle in by_e4:
+                op = by_e4[cycle]
+                dut.iss_valid_e4.value = 1
+                dut.iss_opcode_e4.value = op.opcode
+                dut.iss_format_e4.value = op.fmt
+                dut.iss_rm_e4.value = op.rm
+
+        for text in failures[:12]:
+            dut._log.error("%s", text)
+        dut._log.info("%s: %d results checked, %d early-commit decisions checked, "
+                      "%d mismatches", name, checked, ec_checked, len(failures))
+        assert checked == len(by_e8)
+        assert not failures, f"{len(failures)} mismatches in {name}"
+        return checked
+
+
+def back_to_back(ops_list, rng, first=0, gap_max=3):
+    """Places operations one engine occupancy apart, plus a random gap."""
+    timeline = Timeline()
+    issue = first
+    for op in ops_list:
+        timeline.add(op, issue)
+        issue += LAT_BDIV + rng.randrange(0, gap_max + 1)
+    return timeline

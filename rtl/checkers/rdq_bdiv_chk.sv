@@ -1,0 +1,75 @@
+// ============================================================================
+// rdq_bdiv_chk.sv : assertions on the binary divider hand-over
+// ============================================================================
+
+module rdq_bdiv_chk (
+    clk,
+    rst_n,
+    bdiv_start_e2,
+    bdiv_busy,
+    iss_div_cancel,
+    bdiv_valid_e4,
+    bdiv_bundle_e4
+);
+
+  `include "rdq_defs.vh"
+
+  // Cycles from the E2 start to the registered result, RDQ_K_BDIV - 2
+  localparam integer CHK_SPAN = RDQ_K_BDIV - 2;
+  localparam integer CHK_BUNDLE_W = RDQ_WIN_W + 1 + 1 + RDQ_EXP_W + 1 + 3 + 1 + RDQ_FLAG_W;
+
+  input logic clk;
+  input logic rst_n;
+  input logic bdiv_start_e2;
+  input logic bdiv_busy;
+  input logic iss_div_cancel;
+  input logic bdiv_valid_e4;
+  input logic [CHK_BUNDLE_W-1:0] bdiv_bundle_e4;
+
+  // --------------------------------------------------------------------------
+  // Fixed latency
+  // --------------------------------------------------------------------------
+  a_result_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bdiv_start_e2 ##1 (!iss_div_cancel) [* (CHK_SPAN - 1)] |=> bdiv_valid_e4);
+
+  a_result_started :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bdiv_valid_e4 |-> $past(bdiv_start_e2, CHK_SPAN));
+
+  // Issue starts a divide only once the previous one has left or was cancelled
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) bdiv_start_e2 |-> !bdiv_busy);
+
+  a_result_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) bdiv_valid_e4 |=> !bdiv_valid_e4);
+
+  // --------------------------------------------------------------------------
+  // Idle bundle
+  // --------------------------------------------------------------------------
+  // The divide engine ORs this bundle with the decimal one. The data flops
+  // have no reset and are first cleared by the clock edge that ends reset.
+  a_idle_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$past(rst_n) || bdiv_valid_e4 || (bdiv_bundle_e4 == '0));
+
+endmodule
+
+bind rdq_bdiv rdq_bdiv_chk u_bdiv_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .bdiv_start_e2 (bdiv_start_e2),
+    .bdiv_busy     (bdiv_busy),
+    .iss_div_cancel(iss_div_cancel),
+    .bdiv_valid_e4 (bdiv_valid_e4),
+    .bdiv_bundle_e4({
+      bdiv_sum_e4,
+      bdiv_sticky_e4,
+      bdiv_sign_e4,
+      bdiv_exp_e4,
+      bdiv_spec_e4,
+      bdiv_spec_class_e4,
+      bdiv_spec_sign_e4,
+      bdiv_spec_flags_e4
+    })
+);
