@@ -1,5 +1,5 @@
 // ============================================================================
-// rdq_rf.v : register file, 32x128 flops, 3 read, 2 write
+// rdq_rf.v : register file and memory queues
 // ============================================================================
 
 module rdq_rf (
@@ -16,7 +16,35 @@ module rdq_rf (
     rf_wdata0,
     rf_wen1,
     rf_waddr1,
-    rf_wdata1
+    rf_wdata1,
+    iss_ld_alloc,
+    iss_ld_index,
+    iss_ld_addr,
+    iss_ld_size,
+    iss_st_alloc,
+    iss_st_addr,
+    iss_st_size,
+    iss_st_commit,
+    iss_st_data,
+    iss_flush,
+    rf_lq_full,
+    rf_sq_full,
+    ldq_wb_valid,
+    ldq_wb_index,
+    ldq_wb_data,
+    ldq_wb_error,
+    rf_st_accept,
+    mreq_valid,
+    mreq_ready,
+    mreq_write,
+    mreq_size,
+    mreq_addr,
+    mreq_tag,
+    mreq_wdata,
+    mrsp_valid,
+    mrsp_tag,
+    mrsp_data,
+    mrsp_error
 );
 
   `include "rdq_defs.vh"
@@ -41,6 +69,40 @@ module rdq_rf (
   input wire rf_wen1;
   input wire [RDQ_REG_W-1:0] rf_waddr1;
   input wire [RDQ_DATA_W-1:0] rf_wdata1;
+
+  // Load and store issue, commit and trap
+  input wire iss_ld_alloc;
+  input wire [RDQ_CB_IDX_W-1:0] iss_ld_index;
+  input wire [RDQ_ADDR_W-1:0] iss_ld_addr;
+  input wire [RDQ_MSIZE_W-1:0] iss_ld_size;
+  input wire iss_st_alloc;
+  input wire [RDQ_ADDR_W-1:0] iss_st_addr;
+  input wire [RDQ_MSIZE_W-1:0] iss_st_size;
+  input wire iss_st_commit;
+  input wire [RDQ_DATA_W-1:0] iss_st_data;
+  input wire iss_flush;
+  output wire rf_lq_full;
+  output wire rf_sq_full;
+
+  // Load return and store acceptance
+  output wire ldq_wb_valid;
+  output wire [RDQ_CB_IDX_W-1:0] ldq_wb_index;
+  output wire [RDQ_DATA_W-1:0] ldq_wb_data;
+  output wire ldq_wb_error;
+  output wire rf_st_accept;
+
+  // L1 port
+  output wire mreq_valid;
+  input wire mreq_ready;
+  output wire mreq_write;
+  output wire [RDQ_MSIZE_W-1:0] mreq_size;
+  output wire [RDQ_ADDR_W-1:0] mreq_addr;
+  output wire [RDQ_MTAG_W-1:0] mreq_tag;
+  output wire [RDQ_DATA_W-1:0] mreq_wdata;
+  input wire mrsp_valid;
+  input wire [RDQ_MTAG_W-1:0] mrsp_tag;
+  input wire [RDQ_DATA_W-1:0] mrsp_data;
+  input wire mrsp_error;
 
   // --------------------------------------------------------------------------
   // Register array
@@ -76,5 +138,41 @@ module rdq_rf (
   assign rf_rdata0 = rf_array[rf_raddr0*RDQ_DATA_W+:RDQ_DATA_W];
   assign rf_rdata1 = rf_array[rf_raddr1*RDQ_DATA_W+:RDQ_DATA_W];
   assign rf_rdata2 = rf_array[rf_raddr2*RDQ_DATA_W+:RDQ_DATA_W];
+
+  // --------------------------------------------------------------------------
+  // Memory queues
+  // --------------------------------------------------------------------------
+  rdq_rf_mem u_mem (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .iss_ld_alloc (iss_ld_alloc),
+      .iss_ld_index (iss_ld_index),
+      .iss_ld_addr  (iss_ld_addr),
+      .iss_ld_size  (iss_ld_size),
+      .iss_st_alloc (iss_st_alloc),
+      .iss_st_addr  (iss_st_addr),
+      .iss_st_size  (iss_st_size),
+      .iss_st_commit(iss_st_commit),
+      .iss_st_data  (iss_st_data),
+      .iss_flush    (iss_flush),
+      .rf_lq_full   (rf_lq_full),
+      .rf_sq_full   (rf_sq_full),
+      .ldq_wb_valid (ldq_wb_valid),
+      .ldq_wb_index (ldq_wb_index),
+      .ldq_wb_data  (ldq_wb_data),
+      .ldq_wb_error (ldq_wb_error),
+      .rf_st_accept (rf_st_accept),
+      .mreq_valid   (mreq_valid),
+      .mreq_ready   (mreq_ready),
+      .mreq_write   (mreq_write),
+      .mreq_size    (mreq_size),
+      .mreq_addr    (mreq_addr),
+      .mreq_tag     (mreq_tag),
+      .mreq_wdata   (mreq_wdata),
+      .mrsp_valid   (mrsp_valid),
+      .mrsp_tag     (mrsp_tag),
+      .mrsp_data    (mrsp_data),
+      .mrsp_error   (mrsp_error)
+  );
 
 endmodule

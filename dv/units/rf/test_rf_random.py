@@ -1,0 +1,66 @@
+# =============================================================================
+# test_rf_random.py : random load and store streams against the L1 model
+# =============================================================================
+import cocotb
+
+from rdq_model.seeding import seeded
+from rf_bench import Bench, Stream
+
+STREAM_OPS = 3000
+
+
+async def random_run(dut, name, ops, **knobs):
+    rng = seeded(name, dut._log)
+    bench = Bench(dut, rng, dut._log)
+    stream_knobs = {key: knobs.pop(key) for key in list(knobs) if key in ("window", "far", "trap")}
+    for key, value in knobs.items():
+        setattr(bench, key, value)
+    await bench.start()
+    stream = Stream(rng, **stream_knobs)
+    count = [0]
+
+    def limited():
+        count[0] += 1
+        if count[0] >= ops:
+            bench.generator = None
+        return stream()
+
+    bench.generator = limited
+    await bench.run_until(lambda: bench.generator is None, ops * 40, "stream issued")
+    await bench.drain(ops * 10)
+    bench.memory_matches()
+    bench.check(name)
+    return bench
+
+
+@cocotb.test()
+async def test_random_stream(dut):
+    """Mixed stream with random ready, delays of 0 to 50 cycles, errors and traps."""
+    await random_run(dut, "test_random_stream", STREAM_OPS, error_probability=0.02,
+                     stray_probability=0.05)
+
+
+@cocotb.test()
+async def test_random_backpressure(dut):
+    """Low L1 ready and back-to-back issue, so both queues run full."""
+    bench = await random_run(dut, "test_random_backpressure", STREAM_OPS, ready_probability=0.15,
+                             issue_probability=1.0, delay=(0, 8))
+    assert bench.lq_full_seen and bench.sq_full_seen, "a queue never ran full"
+
+
+@cocotb.test()
+async def test_random_fast(dut):
+    """Ready always high and short delays, with a wide address window."""
+    await random_run(dut, "test_random_fast", STREAM_OPS, ready_probability=1.0,
+                     issue_probability=1.0, delay=(0, 3), window=4096, far=0.2,
+                     commit_probability=1.0)
+
+
+@cocotb.test()
+async def test_random_traps(dut):
+    """Frequent traps, also with an allocation in the trap cycle."""
+    bench = await random_run(dut, "test_random_traps", STREAM_OPS, trap=0.08,
+                             error_probability=0.05, alloc_at_flush=0.5,
+                             stray_probability=0.1)
+    assert bench.flushes > 20, f"only {bench.flushes} traps"
+    assert bench.discarded_responses > 0, "no response reached a discarded load"
