@@ -5,6 +5,7 @@ module rdq_add (
     clk,
     rst_n,
     iss_valid_e4,
+    iss_opcode_e4,
     iss_format_e4,
     iss_rm_e4,
     aln_x_e4,
@@ -107,6 +108,7 @@ module rdq_add (
   input wire rst_n;
 
   input wire iss_valid_e4;
+  input wire [RDQ_OPC_W-1:0] iss_opcode_e4;
   input wire [RDQ_FMT_W-1:0] iss_format_e4;
   input wire [RDQ_RM_W-1:0] iss_rm_e4;
 
@@ -173,8 +175,29 @@ module rdq_add (
   // ---------------------------------------------------------------------------
   // Operand select
   // ---------------------------------------------------------------------------
-  wire add_dec_e4 = (iss_format_e4 == RDQ_FMT_D64) | (iss_format_e4 == RDQ_FMT_D128);
-  wire add_d128_e4 = iss_format_e4 == RDQ_FMT_D128;
+  // Integer conversions from a decimal source come from the multiplier as a
+  // binary integer, which is rounded like a binary value.
+  reg add_int_e4;
+
+  always @* begin
+    case (iss_opcode_e4)
+      RDQ_OP_CVTFS, RDQ_OP_CVTFU: add_int_e4 = 1'b1;
+      default: add_int_e4 = 1'b0;
+    endcase
+  end
+
+  wire add_dec_e4 = ~(mul_valid_e4 & add_int_e4) & ((iss_format_e4 == RDQ_FMT_D64) | (iss_format_e4 == RDQ_FMT_D128));
+  // Narrowing from decimal128 rounds with the decimal64 parameters
+  reg add_cvtn_e4;
+
+  always @* begin
+    case (iss_opcode_e4)
+      RDQ_OP_CVTN: add_cvtn_e4 = 1'b1;
+      default: add_cvtn_e4 = 1'b0;
+    endcase
+  end
+
+  wire add_d128_e4 = (iss_format_e4 == RDQ_FMT_D128) & ~add_cvtn_e4;
 
   wire add_sub_e4 = ~mul_valid_e4 & aln_sub_e4;
   wire add_sticky_e4 = mul_valid_e4 ? mul_sticky_e4 : aln_sticky_e4;

@@ -150,30 +150,82 @@ module rdq_pak (
   // ==========================================================================
   // Result
   // ==========================================================================
+  // Compare, class and sameQuantum codes arrive as a NaN payload
+  localparam integer CODE_W = 4;
+
+  wire pak_host_e8 = (iss_opcode_e8 == RDQ_OP_CMPQ) | (iss_opcode_e8 == RDQ_OP_CMPS) |
+      (iss_opcode_e8 == RDQ_OP_CLASS) | (iss_opcode_e8 == RDQ_OP_SAMEQ);
+
+  // --------------------------------------------------------------------------
+  // Integer results
+  // --------------------------------------------------------------------------
+  // The rounded magnitude arrives as a binary integer in the coefficient. A
+  // NaN, an infinity or a magnitude out of range saturates with invalid alone.
+  localparam integer INT_W = 64;
+  localparam integer MAG_W = 66;
+  localparam [INT_W-1:0] S64_MAX = {1'b0, {(INT_W - 1) {1'b1}}};
+  localparam [INT_W-1:0] S64_MIN = {1'b1, {(INT_W - 1) {1'b0}}};
+  localparam [INT_W-1:0] U64_MAX = {INT_W{1'b1}};
+
+  wire pak_cvtfs_e8 = iss_opcode_e8 == RDQ_OP_CVTFS;
+  wire pak_cvtfu_e8 = iss_opcode_e8 == RDQ_OP_CVTFU;
+  wire pak_int_e8 = pak_cvtfs_e8 | pak_cvtfu_e8;
+
+  wire [MAG_W-1:0] pak_mag_e8 = rnd_coef_e8[MAG_W-1:0];
+  wire pak_mag_zero_e8 = ~|pak_mag_e8;
+  wire pak_s_pos_ok_e8 = ~|pak_mag_e8[MAG_W-1:INT_W-1];
+  wire pak_s_neg_ok_e8 = ~|pak_mag_e8[MAG_W-1:INT_W] &
+      (~pak_mag_e8[INT_W-1] | ~|pak_mag_e8[INT_W-2:0]);
+  wire pak_u_pos_ok_e8 = ~|pak_mag_e8[MAG_W-1:INT_W];
+  wire pak_in_range_e8 = ~pak_spec_e8 & (pak_cvtfs_e8 ?
+      (rnd_sign_e8 ? pak_s_neg_ok_e8 : pak_s_pos_ok_e8) :
+      (rnd_sign_e8 ? pak_mag_zero_e8 : pak_u_pos_ok_e8));
+
+  wire [INT_W-1:0] pak_int_value_e8 = rnd_sign_e8 ? -pak_mag_e8[INT_W-1:0] : pak_mag_e8[INT_W-1:0];
+  wire pak_int_low_e8 = rnd_sign_e8 & ~pak_nan_e8;
+  wire [INT_W-1:0] pak_int_sat_e8 = pak_cvtfs_e8 ? (pak_int_low_e8 ? S64_MIN : S64_MAX) :
+      (pak_int_low_e8 ? {INT_W{1'b0}} : U64_MAX);
+  wire [INT_W-1:0] pak_int_out_e8 = pak_in_range_e8 ? pak_int_value_e8 : pak_int_sat_e8;
+
   always @(*) begin
-    case (pak_format_e8)
-      RDQ_FMT_D32:
-      pak_data_e8 = {
-        {(RDQ_DATA_W - WORD_W) {1'b0}},
-        rnd_sign_e8,
-        pak_comb_top_e8,
-        pak_comb_cont_e8[D32_CONT_W-1:0],
-        pak_trail_e8[D32_TRAIL_W-1:0]
-      };
-      RDQ_FMT_D64:
-      pak_data_e8 = {
-        {(RDQ_DATA_W - HALF_W) {1'b0}},
-        rnd_sign_e8,
-        pak_comb_top_e8,
-        pak_comb_cont_e8[D64_CONT_W-1:0],
-        pak_trail_e8[D64_TRAIL_W-1:0]
-      };
-      RDQ_FMT_B64: pak_data_e8 = {{(RDQ_DATA_W - HALF_W) {1'b0}}, pak_b64_e8};
-      RDQ_FMT_B128: pak_data_e8 = pak_b128_e8;
-      default: pak_data_e8 = {rnd_sign_e8, pak_comb_top_e8, pak_comb_cont_e8, pak_trail_e8};
-    endcase
+    if (pak_host_e8) pak_data_e8 = {{(RDQ_DATA_W - CODE_W) {1'b0}}, rnd_coef_e8[CODE_W-1:0]};
+    else if (pak_int_e8) pak_data_e8 = {{(RDQ_DATA_W - INT_W) {1'b0}}, pak_int_out_e8};
+    else
+      case (pak_format_e8)
+        RDQ_FMT_D32:
+        pak_data_e8 = {
+          {(RDQ_DATA_W - WORD_W) {1'b0}},
+          rnd_sign_e8,
+          pak_comb_top_e8,
+          pak_comb_cont_e8[D32_CONT_W-1:0],
+          pak_trail_e8[D32_TRAIL_W-1:0]
+        };
+        RDQ_FMT_D64:
+        pak_data_e8 = {
+          {(RDQ_DATA_W - HALF_W) {1'b0}},
+          rnd_sign_e8,
+          pak_comb_top_e8,
+          pak_comb_cont_e8[D64_CONT_W-1:0],
+          pak_trail_e8[D64_TRAIL_W-1:0]
+        };
+        RDQ_FMT_B64: pak_data_e8 = {{(RDQ_DATA_W - HALF_W) {1'b0}}, pak_b64_e8};
+        RDQ_FMT_B128: pak_data_e8 = pak_b128_e8;
+        default: pak_data_e8 = {rnd_sign_e8, pak_comb_top_e8, pak_comb_cont_e8, pak_trail_e8};
+      endcase
   end
 
-  assign pak_flags_e8 = rnd_flags_e8;
+  // RINT never signals inexact, and QUANT and RINTX never underflow
+  wire pak_rint_e8 = iss_opcode_e8 == RDQ_OP_RINT;
+  wire pak_quant_e8 = iss_opcode_e8 == RDQ_OP_QUANT;
+  wire pak_no_uf_e8 = pak_quant_e8 | pak_rint_e8 | (iss_opcode_e8 == RDQ_OP_RINTX);
+
+  wire [RDQ_FLAG_W-1:0] pak_int_flags_e8 = pak_in_range_e8 ? rnd_flags_e8 : (1 << RDQ_FLAG_NV);
+  wire [RDQ_FLAG_W-1:0] pak_flags_in_e8 = pak_int_e8 ? pak_int_flags_e8 : rnd_flags_e8;
+
+  assign pak_flags_e8 = {
+    pak_flags_in_e8[RDQ_FLAG_NV:RDQ_FLAG_OF],
+    pak_flags_in_e8[RDQ_FLAG_UF] & ~pak_no_uf_e8,
+    pak_flags_in_e8[RDQ_FLAG_NX] & ~pak_rint_e8
+  };
 
 endmodule

@@ -4,8 +4,10 @@
 module rdq_rnd (
     clk,
     rst_n,
+    iss_opcode_e6,
     iss_format_e6,
     iss_rm_e6,
+    iss_opcode_e7,
     iss_format_e7,
     iss_rm_e7,
     add_h0_e6,
@@ -109,8 +111,10 @@ module rdq_rnd (
   input wire clk;
   input wire rst_n;
 
+  input wire [RDQ_OPC_W-1:0] iss_opcode_e6;
   input wire [RDQ_FMT_W-1:0] iss_format_e6;
   input wire [RDQ_RM_W-1:0] iss_rm_e6;
+  input wire [RDQ_OPC_W-1:0] iss_opcode_e7;
   input wire [RDQ_FMT_W-1:0] iss_format_e7;
   input wire [RDQ_RM_W-1:0] iss_rm_e7;
 
@@ -182,8 +186,39 @@ module rdq_rnd (
   // ---------------------------------------------------------------------------
   // A subtraction without end-around carry had |X| <= |Y|: HC holds Y - X
   // and the sign flips. Injection is off in those cases.
-  wire rnd_dec_e6 = (iss_format_e6 == RDQ_FMT_D64) | (iss_format_e6 == RDQ_FMT_D128);
-  wire rnd_d128_e6 = iss_format_e6 == RDQ_FMT_D128;
+  // Integer conversions round a binary integer whatever the source format.
+  reg rnd_int_e6;
+  reg rnd_int_e7;
+
+  reg rnd_rint_op_e6;
+
+  always @* begin
+    case (iss_opcode_e6)
+      RDQ_OP_CVTFS, RDQ_OP_CVTFU: rnd_int_e6 = 1'b1;
+      default: rnd_int_e6 = 1'b0;
+    endcase
+    case (iss_opcode_e6)
+      RDQ_OP_RINT, RDQ_OP_RINTX: rnd_rint_op_e6 = 1'b1;
+      default: rnd_rint_op_e6 = 1'b0;
+    endcase
+    case (iss_opcode_e7)
+      RDQ_OP_CVTFS, RDQ_OP_CVTFU: rnd_int_e7 = 1'b1;
+      default: rnd_int_e7 = 1'b0;
+    endcase
+  end
+
+  wire rnd_dec_e6 = ~rnd_int_e6 & ((iss_format_e6 == RDQ_FMT_D64) | (iss_format_e6 == RDQ_FMT_D128));
+  // Narrowing from decimal128 rounds with the decimal64 parameters
+  reg rnd_cvtn_e6;
+
+  always @* begin
+    case (iss_opcode_e6)
+      RDQ_OP_CVTN: rnd_cvtn_e6 = 1'b1;
+      default: rnd_cvtn_e6 = 1'b0;
+    endcase
+  end
+
+  wire rnd_d128_e6 = (iss_format_e6 == RDQ_FMT_D128) & ~rnd_cvtn_e6;
   wire rnd_swap_e6 = add_sub_e6 & ~add_cout_e6;
   wire [RDQ_WIN_W-1:0] rnd_hw_e6 = rnd_swap_e6 ? add_hc_e6 : (add_cin_e6 ? add_h1_e6 : add_h0_e6);
   wire rnd_hcarry_e6 = ~add_sub_e6 & (add_cin_e6 ? add_cout1_e6 : add_cout_e6);
@@ -512,6 +547,18 @@ module rdq_rnd (
       rnd_cand_qz_e6[0+:RDQ_EXP_W];
 
   // ---------------------------------------------------------------------------
+  // Binary round to integral
+  // ---------------------------------------------------------------------------
+  // The operand keeps its frame and l marks its units bit, so the rounded
+  // value is the selected sum with the bits below l cleared. Injection never
+  // leaves an increment on this path, only the ties-to-even clear at l.
+  localparam integer RND_INT_W = RDQ_WIN_W - RND_BIN_LOW;
+
+  wire rnd_brint_e6 = rnd_rint_op_e6 & (iss_format_e6 == RDQ_FMT_B128);
+  wire [RND_INT_W-1:0] rnd_rint_t_e6 = rnd_h_e6[RDQ_WIN_W-1:RND_BIN_LOW] &
+      ~rnd_below_l_e6[RDQ_WIN_W-1:RND_BIN_LOW];
+
+  // ---------------------------------------------------------------------------
   // Normalizer path
   // ---------------------------------------------------------------------------
   // Binary subtraction with a shift of 0 or 1 and no carry out: exact, so the
@@ -536,6 +583,10 @@ module rdq_rnd (
   reg [RDQ_EXP_W-1:0] rnd_pref_q_e7;
   reg [RDQ_EXP_W-1:0] rnd_exp_n_e7;
   reg [RDQ_COEF_W-1:0] rnd_spec_pay_e7;
+  reg [RDQ_EXP_W-1:0] rnd_spec_exp_e7;
+  reg [RND_INT_W-1:0] rnd_rint_t_e7;
+  reg [RND_POS_W-1:0] rnd_rpos_e7;
+  reg rnd_brint_e7;
   reg rnd_dec_e7;
   reg rnd_d128_e7;
   reg rnd_inc_e7;
@@ -567,6 +618,9 @@ module rdq_rnd (
     rnd_pref_q_e7   <= rnd_pref_q_e6;
     rnd_exp_n_e7    <= rnd_exp_n_e6;
     rnd_spec_pay_e7 <= add_spec_pay_e6;
+    rnd_spec_exp_e7 <= add_pref_e6;
+    rnd_rint_t_e7   <= rnd_rint_t_e6;
+    rnd_rpos_e7     <= add_rpos_e6;
   end
 
   // The format flags reset to those of the reset format (decimal32)
@@ -584,6 +638,7 @@ module rdq_rnd (
       rnd_tiny_cand_e7  <= 1'b0;
       rnd_fine_reach_e7 <= 1'b0;
       rnd_spec_e7       <= 1'b0;
+      rnd_brint_e7      <= 1'b0;
       rnd_spec_class_e7 <= {RND_CLS_W{1'b0}};
       rnd_spec_sign_e7  <= 1'b0;
       rnd_spec_flags_e7 <= {RDQ_FLAG_W{1'b0}};
@@ -600,6 +655,7 @@ module rdq_rnd (
       rnd_tiny_cand_e7  <= rnd_tiny_cand_e6;
       rnd_fine_reach_e7 <= rnd_fine_reach_e6;
       rnd_spec_e7       <= add_spec_e6;
+      rnd_brint_e7      <= rnd_brint_e6;
       rnd_spec_class_e7 <= add_spec_class_e6;
       rnd_spec_sign_e7  <= add_spec_sign_e6;
       rnd_spec_flags_e7 <= add_spec_flags_e6;
@@ -613,7 +669,7 @@ module rdq_rnd (
   // The datapath uses the format flags registered above, which equal a
   // decode of iss_format_e7 and spare its fanout. The result select is
   // early enough to decode the port.
-  wire rnd_out_dec_e7 = (iss_format_e7 == RDQ_FMT_D64) | (iss_format_e7 == RDQ_FMT_D128);
+  wire rnd_out_dec_e7 = ~rnd_int_e7 & ((iss_format_e7 == RDQ_FMT_D64) | (iss_format_e7 == RDQ_FMT_D128));
 
   // ---------------------------------------------------------------------------
   // Increment
@@ -723,6 +779,27 @@ module rdq_rnd (
   // ---------------------------------------------------------------------------
   // Result select
   // ---------------------------------------------------------------------------
+  // ---------------------------------------------------------------------------
+  // Binary round to integral result
+  // ---------------------------------------------------------------------------
+  // The preferred exponent carries the exponent field of the frame top. A
+  // carry out of the top leaves exactly the next power of two.
+  localparam [RND_POS_W-1:0] RND_BIN_LOW_POS = RND_BIN_LOW[RND_POS_W-1:0];
+
+  wire [RND_POS_W-1:0] rnd_rint_bit_e7 = rnd_rpos_e7 - RND_BIN_LOW_POS;
+  wire [RND_INT_W-1:0] rnd_rint_at_e7 = {{(RND_INT_W - 1) {1'b0}}, rnd_clr_e7} << rnd_rint_bit_e7;
+  wire [RND_INT_W-1:0] rnd_rint_v_e7 = rnd_rint_t_e7 & ~rnd_rint_at_e7;
+  wire rnd_rint_carry_e7 = rnd_rint_v_e7[RND_INT_W-1];
+  wire rnd_rint_zero_e7 = ~|rnd_rint_v_e7;
+  wire [RDQ_BSIG_W-1:0] rnd_rint_sig_e7 = rnd_rint_carry_e7 ?
+      {1'b1, {(RDQ_BSIG_W - 1) {1'b0}}} : rnd_rint_v_e7[RDQ_BSIG_W-1:0];
+  wire [RDQ_EXP_W-1:0] rnd_rint_field_e7 = rnd_rint_zero_e7 ? {RDQ_EXP_W{1'b0}} :
+      rnd_spec_exp_e7 + {{(RDQ_EXP_W - 1) {1'b0}}, rnd_rint_carry_e7};
+
+  // A finite special result (an operand passed by MIN, MAX or a conversion)
+  // carries its exponent field in the preferred exponent.
+  wire rnd_spec_fin_e7 = (rnd_spec_class_e7 == RDQ_CL_ZERO) | (rnd_spec_class_e7 == RDQ_CL_NORM);
+
   reg rnd_sign_e7_out;
   reg [RND_CLS_W-1:0] rnd_class_e7_out;
   reg [RDQ_COEF_W-1:0] rnd_coef_e7_out;
@@ -737,10 +814,11 @@ module rdq_rnd (
     rnd_flags_e7_out = {RDQ_FLAG_W{1'b0}};
 
     if (rnd_spec_e7) begin
-      rnd_sign_e7_out  = rnd_spec_sign_e7;
+      rnd_sign_e7_out = rnd_spec_sign_e7;
       rnd_class_e7_out = rnd_spec_class_e7;
-      rnd_coef_e7_out  = rnd_spec_pay_e7;
-      rnd_exp_e7_out   = rnd_out_dec_e7 ? {RDQ_EXP_W{1'b0}} : RND_B128_INF;
+      rnd_coef_e7_out = rnd_spec_pay_e7;
+      rnd_exp_e7_out   = rnd_spec_fin_e7 ? rnd_spec_exp_e7 :
+          (rnd_out_dec_e7 ? {RDQ_EXP_W{1'b0}} : RND_B128_INF);
       rnd_flags_e7_out = rnd_spec_flags_e7;
     end else if (rnd_out_dec_e7) begin
       rnd_flags_e7_out[RDQ_FLAG_NX] = rnd_inexact_e7 | rnd_dec_of_e7;
@@ -756,6 +834,11 @@ module rdq_rnd (
         rnd_exp_e7_out   = rnd_dec_exp_e7;
         if (rnd_exact_zero_e7) rnd_sign_e7_out = rnd_zero_sign_e7;
       end
+    end else if (rnd_brint_e7) begin
+      rnd_flags_e7_out[RDQ_FLAG_NX] = rnd_inexact_e7;
+      rnd_class_e7_out = rnd_rint_zero_e7 ? RDQ_CL_ZERO : RDQ_CL_NORM;
+      rnd_coef_e7_out = {{(RDQ_COEF_W - RDQ_BSIG_W) {1'b0}}, rnd_rint_sig_e7};
+      rnd_exp_e7_out = rnd_rint_field_e7;
     end else if (rnd_use_norm_e7) begin
       rnd_class_e7_out = rnd_norm_zero_e7 ? RDQ_CL_ZERO : RDQ_CL_NORM;
       rnd_coef_e7_out  = {{(RDQ_COEF_W - RDQ_BSIG_W) {1'b0}}, rnd_tn_fix_e7};

@@ -46,6 +46,7 @@ def idle_inputs():
 
 def apply(dut, op):
     dut.iss_valid_e4.value = 0 if op["mul"] else 1
+    dut.iss_opcode_e4.value = 0
     dut.iss_format_e4.value = op["fmt"]
     dut.iss_rm_e4.value = op["rm"]
     dut.aln_x_e4.value = op["x"]

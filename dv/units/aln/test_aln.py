@@ -385,6 +385,7 @@ def drive(dut, slot, valid_e3):
     dut.iss_opcode_e2.value = slot.opcode
     dut.iss_format_e2.value = slot.fmt
     dut.iss_valid_e3.value = valid_e3
+    dut.iss_host_e2.value = 0
     for prefix, op in (("op0", slot.a), ("op1", slot.b)):
         getattr(dut, f"{prefix}_sign_e2").value = op.sign
         getattr(dut, f"{prefix}_class_e2").value = op.cls

@@ -1,0 +1,376 @@
+# =============================================================================
+# test_pipe.py : pipeline chain testbench against the reference model
+# =============================================================================
+# Operations enter E1 back to back, with the control line kept by the harness
+# as the issue unit keeps it, and every E8 result is checked bit for bit
+# against rdq_model.ops.execute.
+
+from fractions import Fraction
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+from rdq_model import decfmt, defs
+from rdq_model.ops import execute
+from rdq_model.seeding import seeded
+
+import stimulus
+
+E1_TO_E8 = 7
+ALL_RM = (defs.RM_RNE, defs.RM_RTZ, defs.RM_RUP, defs.RM_RDN, defs.RM_RNA)
+DEC_FMTS = (defs.FMT_D64, defs.FMT_D128)
+ALL_FMTS = DEC_FMTS + (defs.FMT_B128,)
+WIDTH = {defs.FMT_D32: 32, defs.FMT_D64: 64, defs.FMT_D128: 128, defs.FMT_B64: 64,
+         defs.FMT_B128: 128}
+WIDER = {defs.FMT_D32: defs.FMT_D64, defs.FMT_D64: defs.FMT_D128, defs.FMT_B64: defs.FMT_B128}
+NARROWER = {value: key for key, value in WIDER.items()}
+
+HOST_OPS = {defs.OP_CMPQ, defs.OP_CMPS, defs.OP_CLASS, defs.OP_SAMEQ, defs.OP_CVTFS,
+            defs.OP_CVTFU}
+FROM_HOST = {defs.OP_CVTSF, defs.OP_CVTUF, defs.OP_SCALEB}
+TWO_SOURCE = {defs.OP_ADD, defs.OP_SUB, defs.OP_CMPQ, defs.OP_CMPS, defs.OP_MIN, defs.OP_MAX,
+              defs.OP_SAMEQ, defs.OP_QUANT}
+OP_NAMES = {value: name[3:] for name, value in vars(defs).items() if name.startswith("OP_")}
+FMT_NAMES = {defs.FMT_D32: "D32", defs.FMT_D64: "D64", defs.FMT_D128: "D128", defs.FMT_B64: "B64",
+             defs.FMT_B128: "B128"}
+
+# Operations built in the pipeline, with their formats
+BUILT = {
+    defs.OP_ADD: ALL_FMTS,
+    defs.OP_SUB: ALL_FMTS,
+    defs.OP_CMPQ: ALL_FMTS,
+    defs.OP_CMPS: ALL_FMTS,
+    defs.OP_MIN: ALL_FMTS,
+    defs.OP_MAX: ALL_FMTS,
+    defs.OP_CLASS: ALL_FMTS,
+    defs.OP_SAMEQ: DEC_FMTS,
+    defs.OP_RINT: ALL_FMTS,
+    defs.OP_RINTX: ALL_FMTS,
+    defs.OP_QUANT: DEC_FMTS,
+    defs.OP_SCALEB: DEC_FMTS,
+    defs.OP_LOGB: DEC_FMTS,
+    defs.OP_CVTW: (defs.FMT_D32, defs.FMT_D64, defs.FMT_B64),
+    defs.OP_CVTN: (defs.FMT_D128,),
+    defs.OP_CVTFS: (defs.FMT_B128,),
+    defs.OP_CVTFU: (defs.FMT_B128,),
+    defs.OP_CVTSF: (defs.FMT_B128,),
+    defs.OP_CVTUF: (defs.FMT_B128,),
+}
+
+# Multiplier hand-over bundle, all fields
+MUL_FIELDS = ("mul_valid_e4", "mul_sum_e4", "mul_carry_e4", "mul_cin_e4", "mul_sticky_e4",
+              "mul_sign_e4", "mul_exp_e4", "mul_pref_e4", "mul_spec_e4", "mul_spec_class_e4",
+              "mul_spec_sign_e4", "mul_spec_pay_e4", "mul_spec_flags_e4")
+CL_INF, CL_QNAN = 3, 4
+INT_UNIT = 30
+
+
+# -----------------------------------------------------------------------------
+# Operations
+# -----------------------------------------------------------------------------
+class Slot:
+    def __init__(self, opcode, fmt, rm, a, b=0, c=0, host=0):
+        self.opcode, self.fmt, self.rm = opcode, fmt, rm
+        self.a, self.b, self.c, self.host = a, b, c, host
+        outcome = execute(opcode, fmt, rm, a, b, c, host)
+        if opcode in HOST_OPS:
+            self.data = outcome.host & ((1 << 64) - 1)
+        else:
+            width = WIDTH[WIDER[fmt] if opcode == defs.OP_CVTW else
+                          NARROWER[fmt] if opcode == defs.OP_CVTN else fmt]
+            self.data = outcome.result & ((1 << width) - 1)
+        self.flags = outcome.flags
+
+    def __str__(self):
+        text = f"{OP_NAMES[self.opcode]} {FMT_NAMES[self.fmt]} rm={self.rm} a={self.a:#x}"
+        if self.opcode in TWO_SOURCE:
+            text += f" b={self.b:#x}"
+        if self.opcode in FROM_HOST:
+            text += f" h={self.host:#x}"
+        return text
+
+
+def decimal_int_bundle(fmt, word):
+    """The hand-over of a decimal integer conversion as the binary
+    multiplier gives it: the integer part from window bit 30 up and the
+    fraction coded in bits 29:28."""
+    dec = stimulus.DEC_FORMATS[fmt]
+    record = decfmt.decode(dec, word)
+    bundle = {name: 0 for name in MUL_FIELDS}
+    bundle["mul_valid_e4"] = 1
+    if record.kind in (decfmt.QNAN, decfmt.SNAN):
+        bundle.update(mul_spec_e4=1, mul_spec_class_e4=CL_QNAN)
+        return bundle
+    if record.kind == decfmt.INF:
+        bundle.update(mul_spec_e4=1, mul_spec_class_e4=CL_INF, mul_spec_sign_e4=record.sign)
+        return bundle
+    value = Fraction(record.coefficient) * Fraction(10) ** record.exponent
+    whole = value.numerator // value.denominator
+    part = value - whole
+    if whole >= 1 << 65:
+        bundle.update(mul_spec_e4=1, mul_spec_class_e4=CL_INF, mul_spec_sign_e4=record.sign)
+        return bundle
+    code = 0 if part == 0 else 1 if part < Fraction(1, 2) else 2 if part == Fraction(1, 2) else 3
+    bundle.update(mul_sum_e4=(whole << INT_UNIT) | (code << (INT_UNIT - 2)),
+                  mul_sign_e4=record.sign)
+    return bundle
+
+
+def scale_count(rng, fmt):
+    limit = 800 if fmt == defs.FMT_D64 else 12356
+    pick = rng.random()
+    if pick < 0.4:
+        count = rng.randint(-60, 60)
+    elif pick < 0.6:
+        count = rng.choice((-1, 1)) * (limit + rng.randint(-40, 40))
+    elif pick < 0.7:
+        count = rng.choice((-1, 1)) * rng.getrandbits(rng.randint(16, 63))
+    else:
+        count = rng.randint(-limit, limit)
+    return count & ((1 << 64) - 1)
+
+
+def host_integer(rng):
+    pick = rng.random()
+    if pick < 0.2:
+        return rng.choice((0, 1, (1 << 63) - 1, 1 << 63, (1 << 64) - 1, (1 << 63) + 1))
+    return rng.getrandbits(rng.randint(1, 64)) * rng.choice((1, -1)) & ((1 << 64) - 1)
+
+
+def integer_operand(rng, fmt, top=66):
+    """Mostly values near the 64-bit range (or 2^top) and near halves of a
+    unit."""
+    if fmt == defs.FMT_B128 and rng.random() < 0.6:
+        field = 16383 + rng.randint(-3, top)
+        return stimulus.bin_word(fmt, rng.getrandbits(1), field,
+                                 stimulus.bin_fraction(rng, 112))
+    if fmt in stimulus.DEC_FORMATS and rng.random() < 0.6:
+        dec = stimulus.DEC_FORMATS[fmt]
+        coef = stimulus.dec_digits(rng, rng.randint(1, dec.digits))
+        exponent = rng.randint(-len(str(coef)) - 1, 21 - len(str(coef)))
+        return decfmt.encode(dec, decfmt.DecRecord(decfmt.FINITE, rng.getrandbits(1), coef,
+                                                   exponent))
+    return stimulus.operand(rng, fmt)
+
+
+def random_slot(rng, opcode, fmt):
+    if opcode in (defs.OP_CVTSF, defs.OP_CVTUF):
+        return Slot(opcode, fmt, rng.choice(ALL_RM), 0, host=host_integer(rng))
+    if opcode in (defs.OP_RINT, defs.OP_RINTX) and rng.random() < 0.5:
+        return Slot(opcode, fmt, rng.choice(ALL_RM), integer_operand(rng, fmt, top=116))
+    if opcode in (defs.OP_CVTFS, defs.OP_CVTFU):
+        slot = Slot(opcode, fmt, rng.choice(ALL_RM), integer_operand(rng, fmt))
+        if fmt in stimulus.DEC_FORMATS:
+            slot.bundle = decimal_int_bundle(fmt, slot.a)
+        return slot
+    if opcode == defs.OP_QUANT and rng.random() < 0.6:
+        a = stimulus.operand(rng, fmt)
+        return Slot(opcode, fmt, rng.choice(ALL_RM), a, stimulus.quantum_near(rng, fmt, a))
+    if opcode == defs.OP_SCALEB:
+        return Slot(opcode, fmt, rng.choice(ALL_RM), stimulus.operand(rng, fmt),
+                    host=scale_count(rng, fmt))
+    a = stimulus.operand(rng, fmt)
+    b = stimulus.partner(rng, fmt, a) if rng.random() < 0.5 else stimulus.operand(rng, fmt)
+    if rng.random() < 0.5:
+        a, b = b, a
+    return Slot(opcode, fmt, rng.choice(ALL_RM), a, b)
+
+
+def class_slots(rng, opcode, fmt):
+    """Every pair of operand kinds, in both orders."""
+    if fmt in (defs.FMT_B64, defs.FMT_B128):
+        kinds = ("zero", "sub", "norm", "inf", "qnan", "snan")
+    else:
+        kinds = ("zero", stimulus.FINITE, stimulus.INF, stimulus.QNAN, stimulus.SNAN)
+    slots = []
+    for first in kinds:
+        for second in kinds:
+            for _ in range(3):
+                a = stimulus.operand(rng, fmt, first)
+                b = stimulus.operand(rng, fmt, second)
+                host = (scale_count(rng, fmt) if opcode == defs.OP_SCALEB else
+                        host_integer(rng) if opcode in (defs.OP_CVTSF, defs.OP_CVTUF) else 0)
+                slots.append(Slot(opcode, fmt, rng.choice(ALL_RM), a, b, host=host))
+    return slots
+
+
+# -----------------------------------------------------------------------------
+# Harness
+# -----------------------------------------------------------------------------
+async def reset(dut):
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    dut.rst_n.value = 0
+    idle(dut)
+    for name in ("mul_valid_e4", "mul_sum_e4", "mul_carry_e4", "mul_cin_e4", "mul_sticky_e4",
+                 "mul_sign_e4", "mul_exp_e4", "mul_pref_e4", "mul_spec_e4", "mul_spec_class_e4",
+                 "mul_spec_sign_e4", "mul_spec_pay_e4", "mul_spec_flags_e4"):
+        getattr(dut, name).value = 0
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await FallingEdge(dut.clk)
+
+
+def idle(dut):
+    dut.iss_valid_e1.value = 0
+    dut.iss_opcode_e1.value = 0
+    dut.iss_format_e1.value = 0
+    dut.iss_rm_e1.value = 0
+    dut.iss_src0_e1.value = 0
+    dut.iss_src1_e1.value = 0
+    dut.iss_src2_e1.value = 0
+    dut.iss_host_e1.value = 0
+
+
+def drive(dut, slot):
+    dut.iss_valid_e1.value = 1
+    dut.iss_opcode_e1.value = slot.opcode
+    dut.iss_format_e1.value = slot.fmt
+    dut.iss_rm_e1.value = slot.rm
+    dut.iss_src0_e1.value = slot.a
+    dut.iss_src1_e1.value = slot.b
+    dut.iss_src2_e1.value = slot.c
+    dut.iss_host_e1.value = slot.host
+
+
+def drive_mul(dut, bundle):
+    for name in MUL_FIELDS:
+        getattr(dut, name).value = bundle.get(name, 0) if bundle else 0
+
+
+async def run_stream(dut, slots, rng, bubble=0.1):
+    """Drive the slots one per cycle with a few empty cycles, and return the
+    mismatches as text."""
+    pending = []
+    errors = []
+    checked = 0
+    cycle = 0
+    queue = list(slots)
+    handover = {}
+    while queue or pending:
+        if dut.valid_e8.value == 1:
+            if not pending:
+                errors.append(f"cycle {cycle}: E8 valid with nothing in flight")
+            else:
+                start, slot = pending.pop(0)
+                checked += 1
+                got_data = int(dut.pak_data_e8.value)
+                got_flags = int(dut.pak_flags_e8.value)
+                if cycle - start != E1_TO_E8:
+                    errors.append(f"{slot}: E8 after {cycle - start} cycles")
+                if got_data != slot.data or got_flags != slot.flags:
+                    errors.append(f"{slot}: expected {slot.data:#x} flags {slot.flags:#x}, "
+                                  f"got {got_data:#x} flags {got_flags:#x}")
+        elif pending and cycle - pending[0][0] > E1_TO_E8:
+            errors.append(f"{pending[0][1]}: no E8 result")
+            pending.pop(0)
+        if queue and rng.random() >= bubble:
+            slot = queue.pop(0)
+            drive(dut, slot)
+            pending.append((cycle, slot))
+            if getattr(slot, "bundle", None):
+                handover[cycle + 3] = slot.bundle
+        else:
+            idle(dut)
+        drive_mul(dut, handover.pop(cycle, None))
+        await FallingEdge(dut.clk)
+        cycle += 1
+    idle(dut)
+    return checked, errors
+
+
+def report(dut, name, checked, errors):
+    for line in errors[:12]:
+        dut._log.error(line)
+    dut._log.info(f"{name}: {checked} results checked, {len(errors)} mismatches")
+    assert checked > 0, f"{name}: no result was checked"
+    assert not errors, f"{name}: {len(errors)} mismatches"
+
+
+async def run_ops(dut, key, opcodes, count, directed=True):
+    rng = seeded(key, dut._log)
+    await reset(dut)
+    slots = []
+    for opcode in opcodes:
+        for fmt in BUILT[opcode]:
+            if directed:
+                slots += class_slots(rng, opcode, fmt)
+            slots += [random_slot(rng, opcode, fmt) for _ in range(count)]
+    rng.shuffle(slots)
+    checked, errors = await run_stream(dut, slots, rng)
+    report(dut, key, checked, errors)
+
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_compare(dut):
+    await run_ops(dut, "pipe/compare", (defs.OP_CMPQ, defs.OP_CMPS), 400)
+
+
+@cocotb.test()
+async def test_min_max(dut):
+    await run_ops(dut, "pipe/min_max", (defs.OP_MIN, defs.OP_MAX), 400)
+
+
+@cocotb.test()
+async def test_class_sameq(dut):
+    await run_ops(dut, "pipe/class_sameq", (defs.OP_CLASS, defs.OP_SAMEQ), 400)
+
+
+@cocotb.test()
+async def test_rint(dut):
+    await run_ops(dut, "pipe/rint", (defs.OP_RINT, defs.OP_RINTX), 600)
+
+
+@cocotb.test()
+async def test_quantize(dut):
+    await run_ops(dut, "pipe/quantize", (defs.OP_QUANT,), 1200)
+
+
+@cocotb.test()
+async def test_scaleb_logb(dut):
+    await run_ops(dut, "pipe/scaleb_logb", (defs.OP_SCALEB, defs.OP_LOGB), 800)
+
+
+@cocotb.test()
+async def test_widen(dut):
+    await run_ops(dut, "pipe/widen", (defs.OP_CVTW,), 800)
+
+
+@cocotb.test()
+async def test_narrow(dut):
+    await run_ops(dut, "pipe/narrow", (defs.OP_CVTN,), 1500)
+
+
+@cocotb.test()
+async def test_binary_integer(dut):
+    await run_ops(dut, "pipe/binary_integer", (defs.OP_CVTFS, defs.OP_CVTFU, defs.OP_CVTSF,
+                                               defs.OP_CVTUF), 800)
+
+
+@cocotb.test()
+async def test_decimal_integer_handover(dut):
+    """Decimal integer conversions as the binary multiplier hands them over,
+    through the integer mode of the adder, rounder and pack."""
+    rng = seeded("pipe/decimal_integer", dut._log)
+    await reset(dut)
+    slots = []
+    for opcode in (defs.OP_CVTFS, defs.OP_CVTFU):
+        for fmt in DEC_FMTS:
+            for _ in range(700):
+                slot = Slot(opcode, fmt, rng.choice(ALL_RM), integer_operand(rng, fmt))
+                slot.bundle = decimal_int_bundle(fmt, slot.a)
+                slots.append(slot)
+    rng.shuffle(slots)
+    checked, errors = await run_stream(dut, slots, rng)
+    report(dut, "pipe/decimal_integer", checked, errors)
+
+
+@cocotb.test()
+async def test_mixed_with_add(dut):
+    """New operations interleaved with ADD and SUB, so that a stale select
+    in any stage shows on its neighbour."""
+    await run_ops(dut, "pipe/mixed", tuple(BUILT), 150, directed=False)
