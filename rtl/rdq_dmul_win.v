@@ -108,7 +108,11 @@ module rdq_dmul_win (
   // more digit at the bottom.
   wire [WIN_FIELD_DIG-1:0] win_lost_mask = ~({WIN_FIELD_DIG{1'b1}} << win_shift);
   wire win_sticky_field = |(win_nonzero & win_lost_mask);
-  wire win_top_zero = ~win_nonzero[win_top];
+  // Padded to every index, so that no top position reads past the field.
+  wire [(1 << WIN_SH_W)-1:0] win_nonzero_all = {
+    {((1 << WIN_SH_W) - WIN_FIELD_DIG) {1'b0}}, win_nonzero
+  };
+  wire win_top_zero = ~win_nonzero_all[win_top];
 
   assign win_adjust = win_fine & win_top_zero;
   assign win_digits = win_adjust ? win_out[RDQ_WIN_W-1:0] : win_out[WIN_OUT_W-1:WIN_DIG_BITS];

@@ -33,6 +33,9 @@ module rdq_iss (
     rf_wen0,
     rf_waddr0,
     rf_wdata0,
+    rf_wen1,
+    rf_waddr1,
+    rf_wdata1,
     iss_valid_e1,
     iss_valid_e2,
     iss_valid_e3,
@@ -69,14 +72,26 @@ module rdq_iss (
     iss_src1_e1,
     iss_src2_e1,
     iss_host_e1,
+    iss_host_e2,
     pak_data_e8,
     pak_flags_e8,
-    div_busy,
-    div_early_busy,
-    div_wb_valid,
-    div_wb_index,
-    div_wb_data,
-    div_wb_flags,
+    iss_flush,
+    iss_div_cancel,
+    iss_trap_enables,
+    div_ec_valid,
+    div_ec_ok,
+    iss_ld_alloc,
+    iss_ld_index,
+    iss_ld_addr,
+    iss_ld_size,
+    iss_st_alloc,
+    iss_st_addr,
+    iss_st_size,
+    iss_st_commit,
+    iss_st_data,
+    rf_lq_full,
+    rf_sq_full,
+    rf_st_accept,
     ldq_wb_valid,
     ldq_wb_index,
     ldq_wb_data,
@@ -85,12 +100,17 @@ module rdq_iss (
     iss_obs_is_tag,
     iss_obs_wb_fire,
     iss_obs_wb_tag,
+    iss_obs_dwb_fire,
+    iss_obs_dwb_tag,
+    iss_obs_lwb_fire,
+    iss_obs_lwb_tag,
     iss_obs_stall_struct
 );
 
   `include "rdq_defs.vh"
 
   localparam integer ISS_K_W = 6;
+  localparam integer ISS_ADDR_LOW = 4;
 
   input wire clk;
   input wire rst_n;
@@ -128,6 +148,9 @@ module rdq_iss (
   output wire rf_wen0;
   output wire [RDQ_REG_W-1:0] rf_waddr0;
   output wire [RDQ_DATA_W-1:0] rf_wdata0;
+  output wire rf_wen1;
+  output wire [RDQ_REG_W-1:0] rf_waddr1;
+  output wire [RDQ_DATA_W-1:0] rf_wdata1;
 
   // Control line
   output wire iss_valid_e1;
@@ -168,18 +191,32 @@ module rdq_iss (
   output reg [RDQ_DATA_W-1:0] iss_src1_e1;
   output reg [RDQ_DATA_W-1:0] iss_src2_e1;
   output reg [RDQ_HOST_W-1:0] iss_host_e1;
+  output wire [RDQ_HOST_W-1:0] iss_host_e2;
 
   // E8 result of the pipeline
   input wire [RDQ_DATA_W-1:0] pak_data_e8;
   input wire [RDQ_FLAG_W-1:0] pak_flags_e8;
 
-  // Divide engine
-  input wire div_busy;
-  input wire div_early_busy;
-  input wire div_wb_valid;
-  input wire [RDQ_CB_IDX_W-1:0] div_wb_index;
-  input wire [RDQ_DATA_W-1:0] div_wb_data;
-  input wire [RDQ_FLAG_W-1:0] div_wb_flags;
+  // Engines
+  output wire iss_flush;
+  output wire iss_div_cancel;
+  output wire [RDQ_FLAG_W-1:0] iss_trap_enables;
+  input wire div_ec_valid;
+  input wire div_ec_ok;
+
+  // Memory queues
+  output wire iss_ld_alloc;
+  output wire [RDQ_CB_IDX_W-1:0] iss_ld_index;
+  output wire [RDQ_ADDR_W-1:0] iss_ld_addr;
+  output wire [RDQ_MSIZE_W-1:0] iss_ld_size;
+  output wire iss_st_alloc;
+  output wire [RDQ_ADDR_W-1:0] iss_st_addr;
+  output wire [RDQ_MSIZE_W-1:0] iss_st_size;
+  output wire iss_st_commit;
+  output wire [RDQ_DATA_W-1:0] iss_st_data;
+  input wire rf_lq_full;
+  input wire rf_sq_full;
+  input wire rf_st_accept;
 
   // Registered load response
   input wire ldq_wb_valid;
@@ -192,6 +229,10 @@ module rdq_iss (
   output wire [RDQ_TAG_W-1:0] iss_obs_is_tag;
   output wire iss_obs_wb_fire;
   output wire [RDQ_TAG_W-1:0] iss_obs_wb_tag;
+  output wire iss_obs_dwb_fire;
+  output wire [RDQ_TAG_W-1:0] iss_obs_dwb_tag;
+  output wire iss_obs_lwb_fire;
+  output wire [RDQ_TAG_W-1:0] iss_obs_lwb_tag;
   output wire iss_obs_stall_struct;
 
   // --------------------------------------------------------------------------
@@ -200,6 +241,7 @@ module rdq_iss (
   wire                              iss_fire_is;
   wire                              iss_trap_take_cm;
   wire                              iss_commit_cm;
+  wire                              iss_early_cm;
   wire                              iss_iq_hold;
   reg                               iss_trap_pending_q;
   reg                               iss_wrcr_busy_q;
@@ -226,8 +268,14 @@ module rdq_iss (
   wire                              dec_dst_as_src0;
   wire                              dec_rdcr;
   wire                              dec_wrcr;
-  wire                              dec_mul;
-  wire [               ISS_K_W-1:0] dec_mul_k;
+  wire                              dec_load;
+  wire                              dec_store;
+  wire [           RDQ_MSIZE_W-1:0] dec_msize;
+  wire                              dec_bmul;
+  wire                              dec_dmul;
+  wire                              dec_div;
+  wire                              dec_engine;
+  wire [               ISS_K_W-1:0] dec_engine_k;
   wire [              RDQ_RM_W-1:0] dec_rm_resolved;
 
   wire [            RDQ_HOST_W-1:0] cr_value;
@@ -240,11 +288,16 @@ module rdq_iss (
   wire [          RDQ_CB_IDX_W-1:0] sb_producer0;
   wire [          RDQ_CB_IDX_W-1:0] sb_producer1;
   wire [          RDQ_CB_IDX_W-1:0] sb_producer2;
+  wire                              sb_div0;
+  wire                              sb_div1;
+  wire                              sb_div2;
 
   wire [          RDQ_CB_IDX_W-1:0] cb_tail;
   wire                              cb_full;
   wire                              cb_empty;
   wire [             RDQ_TAG_W-1:0] cb_pipe_tag;
+  wire [             RDQ_TAG_W-1:0] cb_load_tag;
+  wire                              cb_pipe_wb;
   wire                              cb_read_done0;
   wire                              cb_read_done1;
   wire                              cb_read_done2;
@@ -263,6 +316,8 @@ module rdq_iss (
   wire                              cb_head_load_error;
   wire                              cb_head_rdcr;
   wire                              cb_head_wrcr;
+  wire                              cb_head_store;
+  wire                              cb_head_early;
   wire [            RDQ_DATA_W-1:0] cb_head_data;
   wire [            RDQ_FLAG_W-1:0] cb_head_flags;
 
@@ -273,12 +328,32 @@ module rdq_iss (
   wire [          RDQ_CB_IDX_W-1:0] ctl_index_e8;
   wire                              ctl_arith_e8;
   wire                              ctl_pass_e8;
+  wire                              ctl_div_e8;
   wire [            RDQ_DATA_W-1:0] ctl_pass_data_e8;
 
   wire                              slot_pipe_busy;
-  wire                              slot_mul_busy;
+  wire                              slot_engine_busy;
+  wire                              slot_bmul_busy;
+  wire                              slot_dmul_busy;
+  wire                              slot_div_busy;
+  wire                              slot_inject;
+  wire                              slot_inject_div;
+  wire [             RDQ_OPC_W-1:0] slot_inject_opcode;
+  wire [             RDQ_FMT_W-1:0] slot_inject_format;
+  wire [              RDQ_RM_W-1:0] slot_inject_rm;
+  wire [          RDQ_CB_IDX_W-1:0] slot_inject_index;
+
+  wire [          RDQ_CB_IDX_W-1:0] div_index;
+  wire [             RDQ_TAG_W-1:0] div_tag;
+  wire [             RDQ_REG_W-1:0] div_dst;
+  wire [          RDQ_RQ_IDX_W-1:0] div_report;
+  wire                              div_early;
+  wire                              div_mark;
+  wire                              div_owns_dst;
+  wire                              div_write;
 
   wire                              rq_full;
+  wire [          RDQ_RQ_IDX_W-1:0] rq_push_index;
 
   // --------------------------------------------------------------------------
   // Issue queue
@@ -320,6 +395,7 @@ module rdq_iss (
       .dec_format     (iq_format),
       .dec_rm         (iq_rm),
       .dec_host_rm    (iq_host[RDQ_CR_RM_HI:RDQ_CR_RM_LO]),
+      .dec_host_low   (iq_host[ISS_ADDR_LOW-1:0]),
       .cr_rm          (cr_rm),
       .dec_trap_ill   (dec_trap_ill),
       .dec_arith      (dec_arith),
@@ -332,8 +408,14 @@ module rdq_iss (
       .dec_dst_as_src0(dec_dst_as_src0),
       .dec_rdcr       (dec_rdcr),
       .dec_wrcr       (dec_wrcr),
-      .dec_mul        (dec_mul),
-      .dec_mul_k      (dec_mul_k),
+      .dec_load       (dec_load),
+      .dec_store      (dec_store),
+      .dec_msize      (dec_msize),
+      .dec_bmul       (dec_bmul),
+      .dec_dmul       (dec_dmul),
+      .dec_div        (dec_div),
+      .dec_engine     (dec_engine),
+      .dec_engine_k   (dec_engine_k),
       .dec_rm_resolved(dec_rm_resolved)
   );
 
@@ -351,22 +433,33 @@ module rdq_iss (
   wire [RDQ_DATA_W-1:0] iss_data_e8 = ctl_pass_e8 ? ctl_pass_data_e8 : pak_data_e8;
   wire [RDQ_FLAG_W-1:0] iss_flags_e8 = ctl_arith_e8 ? pak_flags_e8 : {RDQ_FLAG_W{1'b0}};
 
-  // Producer hits, one per result source
-  wire iss_pipe_hit0_is = iss_valid_e8 && (ctl_index_e8 == sb_producer0);
-  wire iss_pipe_hit1_is = iss_valid_e8 && (ctl_index_e8 == sb_producer1);
-  wire iss_pipe_hit2_is = iss_valid_e8 && (ctl_index_e8 == sb_producer2);
-  wire iss_div_hit0_is = div_wb_valid && (div_wb_index == sb_producer0);
-  wire iss_div_hit1_is = div_wb_valid && (div_wb_index == sb_producer1);
-  wire iss_div_hit2_is = div_wb_valid && (div_wb_index == sb_producer2);
-  wire iss_ldq_hit0_is = ldq_wb_valid && (ldq_wb_index == sb_producer0);
-  wire iss_ldq_hit1_is = ldq_wb_valid && (ldq_wb_index == sb_producer1);
-  wire iss_ldq_hit2_is = ldq_wb_valid && (ldq_wb_index == sb_producer2);
+  // Divide result at E8. An early-committed divide no longer owns its
+  // entry, so it writes the register file instead and is forwarded to the
+  // registers that wait for the divide engine.
+  wire iss_div_e8 = iss_valid_e8 && ctl_div_e8;
+  wire iss_div_early_e8 = iss_div_e8 && div_early;
 
-  wire iss_ready0_is = !iss_use0_is || !sb_pending0 || cb_read_done0 || iss_pipe_hit0_is ||
+  assign cb_pipe_wb = iss_valid_e8 && !iss_div_early_e8;
+
+  // Producer hits, one per result source
+  wire iss_pipe_hit0_is = cb_pipe_wb && !sb_div0 && (ctl_index_e8 == sb_producer0);
+  wire iss_pipe_hit1_is = cb_pipe_wb && !sb_div1 && (ctl_index_e8 == sb_producer1);
+  wire iss_pipe_hit2_is = cb_pipe_wb && !sb_div2 && (ctl_index_e8 == sb_producer2);
+  wire iss_div_hit0_is = iss_div_early_e8 && sb_div0;
+  wire iss_div_hit1_is = iss_div_early_e8 && sb_div1;
+  wire iss_div_hit2_is = iss_div_early_e8 && sb_div2;
+  wire iss_ldq_hit0_is = ldq_wb_valid && !sb_div0 && (ldq_wb_index == sb_producer0);
+  wire iss_ldq_hit1_is = ldq_wb_valid && !sb_div1 && (ldq_wb_index == sb_producer1);
+  wire iss_ldq_hit2_is = ldq_wb_valid && !sb_div2 && (ldq_wb_index == sb_producer2);
+  wire iss_done0_is = cb_read_done0 && !sb_div0;
+  wire iss_done1_is = cb_read_done1 && !sb_div1;
+  wire iss_done2_is = cb_read_done2 && !sb_div2;
+
+  wire iss_ready0_is = !iss_use0_is || !sb_pending0 || iss_done0_is || iss_pipe_hit0_is ||
       iss_div_hit0_is || iss_ldq_hit0_is;
-  wire iss_ready1_is = !dec_use_src1 || !sb_pending1 || cb_read_done1 || iss_pipe_hit1_is ||
+  wire iss_ready1_is = !dec_use_src1 || !sb_pending1 || iss_done1_is || iss_pipe_hit1_is ||
       iss_div_hit1_is || iss_ldq_hit1_is;
-  wire iss_ready2_is = !dec_use_src2 || !sb_pending2 || cb_read_done2 || iss_pipe_hit2_is ||
+  wire iss_ready2_is = !dec_use_src2 || !sb_pending2 || iss_done2_is || iss_pipe_hit2_is ||
       iss_div_hit2_is || iss_ldq_hit2_is;
 
   reg [RDQ_DATA_W-1:0] iss_data0_is;
@@ -376,12 +469,10 @@ module rdq_iss (
   always @(*) begin
     if (!sb_pending0) begin
       iss_data0_is = rf_rdata0;
-    end else if (cb_read_done0) begin
+    end else if (iss_done0_is) begin
       iss_data0_is = cb_read_data0;
-    end else if (iss_pipe_hit0_is) begin
+    end else if (iss_pipe_hit0_is || iss_div_hit0_is) begin
       iss_data0_is = iss_data_e8;
-    end else if (iss_div_hit0_is) begin
-      iss_data0_is = div_wb_data;
     end else begin
       iss_data0_is = ldq_wb_data;
     end
@@ -390,12 +481,10 @@ module rdq_iss (
   always @(*) begin
     if (!sb_pending1) begin
       iss_data1_is = rf_rdata1;
-    end else if (cb_read_done1) begin
+    end else if (iss_done1_is) begin
       iss_data1_is = cb_read_data1;
-    end else if (iss_pipe_hit1_is) begin
+    end else if (iss_pipe_hit1_is || iss_div_hit1_is) begin
       iss_data1_is = iss_data_e8;
-    end else if (iss_div_hit1_is) begin
-      iss_data1_is = div_wb_data;
     end else begin
       iss_data1_is = ldq_wb_data;
     end
@@ -404,12 +493,10 @@ module rdq_iss (
   always @(*) begin
     if (!sb_pending2) begin
       iss_data2_is = rf_rdata2;
-    end else if (cb_read_done2) begin
+    end else if (iss_done2_is) begin
       iss_data2_is = cb_read_data2;
-    end else if (iss_pipe_hit2_is) begin
+    end else if (iss_pipe_hit2_is || iss_div_hit2_is) begin
       iss_data2_is = iss_data_e8;
-    end else if (iss_div_hit2_is) begin
-      iss_data2_is = div_wb_data;
     end else begin
       iss_data2_is = ldq_wb_data;
     end
@@ -420,11 +507,24 @@ module rdq_iss (
   // --------------------------------------------------------------------------
   wire iss_head_is = iq_valid && !iss_trap_pending_q;
   wire iss_sources_ready_is = iss_ready0_is && iss_ready1_is && iss_ready2_is;
-  wire iss_slot_conflict_is = dec_mul ? slot_mul_busy : slot_pipe_busy;
-  wire iss_serial_block_is = iss_wrcr_busy_q || (dec_wrcr && (!cb_empty || div_busy));
+  wire iss_slot_conflict_is = dec_engine ? slot_engine_busy : (slot_pipe_busy && !dec_load);
+  wire iss_unit_busy_is = (dec_bmul && slot_bmul_busy) || (dec_dmul && slot_dmul_busy) ||
+      (dec_div && slot_div_busy);
+  wire iss_queue_full_is = (dec_load && rf_lq_full) || (dec_store && rf_sq_full);
+  wire iss_struct_is = cb_full || iss_slot_conflict_is || iss_unit_busy_is || iss_queue_full_is;
+  wire iss_serial_block_is = iss_wrcr_busy_q || (dec_wrcr && (!cb_empty || slot_div_busy));
 
-  assign iss_fire_is = iss_head_is && iss_sources_ready_is && !cb_full && !iss_slot_conflict_is &&
+  assign iss_fire_is = iss_head_is && iss_sources_ready_is && !iss_struct_is &&
       !iss_serial_block_is && !iss_trap_take_cm;
+
+  // Memory queues
+  assign iss_ld_alloc = iss_fire_is && dec_load;
+  assign iss_ld_index = cb_tail;
+  assign iss_ld_addr = iq_host;
+  assign iss_ld_size = dec_msize;
+  assign iss_st_alloc = iss_fire_is && dec_store;
+  assign iss_st_addr = iq_host;
+  assign iss_st_size = dec_msize;
 
   // E1 input flops
   always @(posedge clk) begin
@@ -453,63 +553,136 @@ module rdq_iss (
   // Scoreboard
   // --------------------------------------------------------------------------
   rdq_iss_sb u_sb (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .sb_set       (iss_fire_is && dec_write_reg),
-      .sb_set_reg   (iq_dst),
-      .sb_set_index (cb_tail),
-      .sb_clear     (rf_wen0),
-      .sb_clear_reg (cb_head_dst),
-      .sb_clear_head(cb_head_onehot),
-      .sb_flush     (iss_trap_take_cm),
-      .sb_query_reg0(iss_reg0_is),
-      .sb_query_reg1(iq_src1),
-      .sb_query_reg2(iq_src2),
-      .sb_pending0  (sb_pending0),
-      .sb_pending1  (sb_pending1),
-      .sb_pending2  (sb_pending2),
-      .sb_producer0 (sb_producer0),
-      .sb_producer1 (sb_producer1),
-      .sb_producer2 (sb_producer2)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sb_set        (iss_fire_is && dec_write_reg),
+      .sb_set_reg    (iq_dst),
+      .sb_set_index  (cb_tail),
+      .sb_clear      (rf_wen0),
+      .sb_clear_reg  (cb_head_dst),
+      .sb_clear_head (cb_head_onehot),
+      .sb_flush      (iss_trap_take_cm),
+      .sb_convert    (iss_early_cm),
+      .sb_div_done   (iss_div_early_e8),
+      .sb_restore    (iss_trap_take_cm && div_owns_dst && !iss_div_early_e8),
+      .sb_restore_reg(div_dst),
+      .sb_query_reg0 (iss_reg0_is),
+      .sb_query_reg1 (iq_src1),
+      .sb_query_reg2 (iq_src2),
+      .sb_pending0   (sb_pending0),
+      .sb_pending1   (sb_pending1),
+      .sb_pending2   (sb_pending2),
+      .sb_producer0  (sb_producer0),
+      .sb_producer1  (sb_producer1),
+      .sb_producer2  (sb_producer2),
+      .sb_div0       (sb_div0),
+      .sb_div1       (sb_div1),
+      .sb_div2       (sb_div2)
   );
 
   // --------------------------------------------------------------------------
-  // Multiplier E4 slots
+  // Engine E4 slots
   // --------------------------------------------------------------------------
   rdq_iss_slot u_slot (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .slot_flush    (iss_trap_take_cm),
-      .slot_reserve  (iss_fire_is && dec_mul),
-      .slot_k        (dec_mul_k),
-      .slot_pipe_busy(slot_pipe_busy),
-      .slot_mul_busy (slot_mul_busy)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .slot_flush        (iss_trap_take_cm),
+      .slot_keep_div     (div_early),
+      .slot_reserve      (iss_fire_is && dec_engine),
+      .slot_bmul         (dec_bmul),
+      .slot_dmul         (dec_dmul),
+      .slot_div          (dec_div),
+      .slot_k            (dec_engine_k),
+      .slot_opcode       (iq_opcode),
+      .slot_format       (iq_format),
+      .slot_rm           (dec_rm_resolved),
+      .slot_index        (cb_tail),
+      .slot_pipe_busy    (slot_pipe_busy),
+      .slot_engine_busy  (slot_engine_busy),
+      .slot_bmul_busy    (slot_bmul_busy),
+      .slot_dmul_busy    (slot_dmul_busy),
+      .slot_div_busy     (slot_div_busy),
+      .slot_inject       (slot_inject),
+      .slot_inject_div   (slot_inject_div),
+      .slot_inject_opcode(slot_inject_opcode),
+      .slot_inject_format(slot_inject_format),
+      .slot_inject_rm    (slot_inject_rm),
+      .slot_inject_index (slot_inject_index)
   );
+
+  // --------------------------------------------------------------------------
+  // Divide in flight
+  // --------------------------------------------------------------------------
+  rdq_iss_div u_div (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .div_issue        (iss_fire_is && dec_div),
+      .div_issue_index  (cb_tail),
+      .div_issue_tag    (iq_tag),
+      .div_trap         (iss_trap_take_cm),
+      .div_ec_valid     (div_ec_valid),
+      .div_ec_ok        (div_ec_ok),
+      .div_early_commit (iss_early_cm),
+      .div_commit_dst   (cb_head_dst),
+      .div_commit_report(rq_push_index),
+      .div_finish       (iss_div_e8),
+      .div_port0_write  (rf_wen0),
+      .div_port0_addr   (rf_waddr0),
+      .div_index        (div_index),
+      .div_tag          (div_tag),
+      .div_dst          (div_dst),
+      .div_report       (div_report),
+      .div_early        (div_early),
+      .div_mark         (div_mark),
+      .div_cancel       (iss_div_cancel),
+      .div_owns_dst     (div_owns_dst),
+      .div_write        (div_write)
+  );
+
+  assign iss_flush        = iss_trap_take_cm;
+  assign iss_trap_enables = cr_enables;
+
+  // Register write port 1
+  assign rf_wen1          = div_write;
+  assign rf_waddr1        = div_dst;
+  assign rf_wdata1        = iss_data_e8;
 
   // --------------------------------------------------------------------------
   // Control line
   // --------------------------------------------------------------------------
   rdq_iss_ctl u_ctl (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .ctl_flush       (iss_trap_take_cm),
-      .ctl_issue       (iss_fire_is && !dec_trap_ill),
-      .ctl_opcode      (iq_opcode),
-      .ctl_format      (iq_format),
-      .ctl_rm          (dec_rm_resolved),
-      .ctl_index       (cb_tail),
-      .ctl_arith       (dec_arith),
-      .ctl_pass        (dec_pass),
-      .ctl_src0_e1     (iss_src0_e1),
-      .ctl_host_e1     (iss_host_e1),
-      .ctl_valid_all   (ctl_valid_all),
-      .ctl_opcode_all  (ctl_opcode_all),
-      .ctl_format_all  (ctl_format_all),
-      .ctl_rm_all      (ctl_rm_all),
-      .ctl_index_e8    (ctl_index_e8),
-      .ctl_arith_e8    (ctl_arith_e8),
-      .ctl_pass_e8     (ctl_pass_e8),
-      .ctl_pass_data_e8(ctl_pass_data_e8)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctl_flush        (iss_trap_take_cm),
+      .ctl_keep_div     (div_early),
+      .ctl_issue        (iss_fire_is && !dec_trap_ill && !dec_load),
+      .ctl_engine       (dec_engine),
+      .ctl_div          (dec_div),
+      .ctl_opcode       (iq_opcode),
+      .ctl_format       (iq_format),
+      .ctl_rm           (dec_rm_resolved),
+      .ctl_index        (cb_tail),
+      .ctl_arith        (dec_arith),
+      .ctl_pass         (dec_pass),
+      .ctl_inject       (slot_inject),
+      .ctl_inject_div   (slot_inject_div),
+      .ctl_inject_opcode(slot_inject_opcode),
+      .ctl_inject_format(slot_inject_format),
+      .ctl_inject_rm    (slot_inject_rm),
+      .ctl_inject_index (slot_inject_index),
+      .ctl_src0_e1      (iss_src0_e1),
+      .ctl_src1_e1      (iss_src1_e1),
+      .ctl_host_e1      (iss_host_e1),
+      .ctl_host_e2      (iss_host_e2),
+      .ctl_valid_all    (ctl_valid_all),
+      .ctl_opcode_all   (ctl_opcode_all),
+      .ctl_format_all   (ctl_format_all),
+      .ctl_rm_all       (ctl_rm_all),
+      .ctl_index_e8     (ctl_index_e8),
+      .ctl_arith_e8     (ctl_arith_e8),
+      .ctl_pass_e8      (ctl_pass_e8),
+      .ctl_div_e8       (ctl_div_e8),
+      .ctl_pass_data_e8 (ctl_pass_data_e8)
   );
 
   // Stage outputs
@@ -561,22 +734,24 @@ module rdq_iss (
       .cb_alloc_ill        (dec_trap_ill),
       .cb_alloc_rdcr       (dec_rdcr),
       .cb_alloc_wrcr       (dec_wrcr),
+      .cb_alloc_div        (dec_div),
+      .cb_alloc_store      (dec_store),
       .cb_tail             (cb_tail),
       .cb_full             (cb_full),
       .cb_empty            (cb_empty),
-      .cb_pipe_wb          (iss_valid_e8),
+      .cb_pipe_wb          (cb_pipe_wb),
       .cb_pipe_index       (ctl_index_e8),
       .cb_pipe_data        (iss_data_e8),
       .cb_pipe_flags       (iss_flags_e8),
       .cb_pipe_tag         (cb_pipe_tag),
-      .div_wb_valid        (div_wb_valid),
-      .div_wb_index        (div_wb_index),
-      .div_wb_data         (div_wb_data),
-      .div_wb_flags        (div_wb_flags),
+      .cb_early_mark       (div_mark),
+      .cb_early_index      (div_index),
+      .cb_div_arriving     (iss_div_e8),
       .ldq_wb_valid        (ldq_wb_valid),
       .ldq_wb_index        (ldq_wb_index),
       .ldq_wb_data         (ldq_wb_data),
       .ldq_wb_error        (ldq_wb_error),
+      .cb_load_tag         (cb_load_tag),
       .cb_read_index0      (sb_producer0),
       .cb_read_index1      (sb_producer1),
       .cb_read_index2      (sb_producer2),
@@ -588,7 +763,7 @@ module rdq_iss (
       .cb_read_data2       (cb_read_data2),
       .cb_commit           (iss_commit_cm),
       .cb_trap_enables     (cr_enables),
-      .cb_rdcr_hold        (div_early_busy),
+      .cb_rdcr_hold        (div_early),
       .cb_head_onehot      (cb_head_onehot),
       .cb_head_ready       (cb_head_ready),
       .cb_head_trap        (cb_head_trap),
@@ -601,6 +776,8 @@ module rdq_iss (
       .cb_head_load_error  (cb_head_load_error),
       .cb_head_rdcr        (cb_head_rdcr),
       .cb_head_wrcr        (cb_head_wrcr),
+      .cb_head_store       (cb_head_store),
+      .cb_head_early       (cb_head_early),
       .cb_head_data        (cb_head_data),
       .cb_head_flags       (cb_head_flags)
   );
@@ -615,11 +792,16 @@ module rdq_iss (
   assign iss_commit_cm = cb_head_ready && !rq_full;
   wire [RDQ_FLAG_W-1:0] iss_trap_flags_cm = cb_head_flags & cr_enables;
   wire iss_trap_cm = cb_head_trap;
-  wire iss_retire_cm = iss_commit_cm && !iss_trap_cm;
+  assign iss_early_cm = iss_commit_cm && cb_head_early;
+  wire iss_retire_cm = iss_commit_cm && !iss_trap_cm && !cb_head_early;
   reg [RDQ_CAUSE_W-1:0] iss_cause_cm;
 
+  // The cause is formed only for a trap. An early-committed divide is not
+  // done, so its entry still holds the flags of an older occupant.
   always @(*) begin
-    if (cb_head_ill) begin
+    if (!iss_trap_cm) begin
+      iss_cause_cm = RDQ_CAUSE_NONE;
+    end else if (cb_head_ill) begin
       iss_cause_cm = RDQ_CAUSE_ILL;
     end else if (cb_head_load_error) begin
       iss_cause_cm = RDQ_CAUSE_LDERR;
@@ -641,11 +823,18 @@ module rdq_iss (
   assign iss_trap_take_cm = cb_head_ready_trap && !rq_full;
 
   // An illegal operation never enters the pipeline, so its entry holds no
-  // flags of its own and reports none.
-  wire [RDQ_FLAG_W-1:0] iss_report_flags_cm = cb_head_ill ? {RDQ_FLAG_W{1'b0}} : cb_head_flags;
+  // flags of its own and reports none. An early-committed divide pushes a
+  // placeholder whose flags are filled in when it finishes.
+  wire [RDQ_FLAG_W-1:0] iss_report_flags_cm = (cb_head_ill || cb_head_early) ?
+      {RDQ_FLAG_W{1'b0}} : cb_head_flags;
+  wire iss_placeholder_cm = cb_head_early || (cb_head_store && !iss_trap_cm);
+
+  // Store to the store queue
+  assign iss_st_commit = iss_retire_cm && cb_head_store;
+  assign iss_st_data = cb_head_data;
 
   // Register write
-  assign rf_wen0   = cb_head_ready_write && !rq_full;
+  assign rf_wen0 = cb_head_ready_write && !rq_full;
   assign rf_waddr0 = cb_head_dst;
   assign rf_wdata0 = cb_head_data;
 
@@ -657,7 +846,7 @@ module rdq_iss (
       iss_host_cm = {RDQ_HOST_W{1'b0}};
     end else if (cb_head_rdcr) begin
       iss_host_cm = cr_value;
-    end else if (cb_head_host_result) begin
+    end else if (cb_head_host_result && !cb_head_early) begin
       iss_host_cm = cb_head_data[RDQ_HOST_W-1:0];
     end else begin
       iss_host_cm = {RDQ_HOST_W{1'b0}};
@@ -680,11 +869,16 @@ module rdq_iss (
   // --------------------------------------------------------------------------
   // Control register
   // --------------------------------------------------------------------------
+  // A finishing early-committed divide and a commit can both add flags in
+  // one cycle.
+  wire [RDQ_FLAG_W-1:0] iss_sticky_flags = (cb_head_flags & {RDQ_FLAG_W{iss_retire_cm}}) |
+      (iss_flags_e8 & {RDQ_FLAG_W{iss_div_early_e8}});
+
   rdq_iss_cr u_cr (
       .clk            (clk),
       .rst_n          (rst_n),
-      .cr_sticky      (iss_retire_cm),
-      .cr_sticky_flags(cb_head_flags),
+      .cr_sticky      (iss_retire_cm || iss_div_early_e8),
+      .cr_sticky_flags(iss_sticky_flags),
       .cr_write       (iss_retire_cm && cb_head_wrcr),
       .cr_write_value (cb_head_data[RDQ_HOST_W-1:0]),
       .cr_value       (cr_value),
@@ -696,22 +890,29 @@ module rdq_iss (
   // Report queue
   // --------------------------------------------------------------------------
   rdq_iss_rq u_rq (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .rq_push      (iss_commit_cm),
-      .rq_push_tag  (cb_head_tag),
-      .rq_push_flags(iss_report_flags_cm),
-      .rq_push_trap (iss_trap_cm),
-      .rq_push_cause(iss_cause_cm),
-      .rq_push_host (iss_host_cm),
-      .rq_full      (rq_full),
-      .retire_valid (retire_valid),
-      .retire_ready (retire_ready),
-      .retire_tag   (retire_tag),
-      .retire_flags (retire_flags),
-      .retire_trap  (retire_trap),
-      .retire_cause (retire_cause),
-      .retire_host  (retire_host)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rq_push        (iss_commit_cm),
+      .rq_push_tag    (cb_head_tag),
+      .rq_push_flags  (iss_report_flags_cm),
+      .rq_push_trap   (iss_trap_cm),
+      .rq_push_cause  (iss_cause_cm),
+      .rq_push_host   (iss_host_cm),
+      .rq_push_pending(iss_placeholder_cm),
+      .rq_push_store  (cb_head_store),
+      .rq_push_index  (rq_push_index),
+      .rq_fill        (iss_div_early_e8),
+      .rq_fill_index  (div_report),
+      .rq_fill_flags  (iss_flags_e8),
+      .rq_store_fill  (rf_st_accept),
+      .rq_full        (rq_full),
+      .retire_valid   (retire_valid),
+      .retire_ready   (retire_ready),
+      .retire_tag     (retire_tag),
+      .retire_flags   (retire_flags),
+      .retire_trap    (retire_trap),
+      .retire_cause   (retire_cause),
+      .retire_host    (retire_host)
   );
 
   // --------------------------------------------------------------------------
@@ -719,8 +920,12 @@ module rdq_iss (
   // --------------------------------------------------------------------------
   assign iss_obs_is_fire = iss_fire_is;
   assign iss_obs_is_tag = iq_tag;
-  assign iss_obs_wb_fire = iss_valid_e8 && !iss_trap_take_cm;
+  assign iss_obs_wb_fire = iss_valid_e8 && !ctl_div_e8 && !iss_trap_take_cm;
   assign iss_obs_wb_tag = cb_pipe_tag;
-  assign iss_obs_stall_struct = iss_head_is && iss_sources_ready_is && (cb_full || iss_slot_conflict_is);
+  assign iss_obs_dwb_fire = iss_div_e8 && (div_early || !iss_trap_take_cm);
+  assign iss_obs_dwb_tag = div_tag;
+  assign iss_obs_lwb_fire = ldq_wb_valid && !iss_trap_take_cm;
+  assign iss_obs_lwb_tag = cb_load_tag;
+  assign iss_obs_stall_struct = iss_head_is && iss_sources_ready_is && iss_struct_is;
 
 endmodule

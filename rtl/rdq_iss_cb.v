@@ -14,6 +14,8 @@ module rdq_iss_cb (
     cb_alloc_ill,
     cb_alloc_rdcr,
     cb_alloc_wrcr,
+    cb_alloc_div,
+    cb_alloc_store,
     cb_tail,
     cb_full,
     cb_empty,
@@ -22,14 +24,14 @@ module rdq_iss_cb (
     cb_pipe_data,
     cb_pipe_flags,
     cb_pipe_tag,
-    div_wb_valid,
-    div_wb_index,
-    div_wb_data,
-    div_wb_flags,
+    cb_early_mark,
+    cb_early_index,
+    cb_div_arriving,
     ldq_wb_valid,
     ldq_wb_index,
     ldq_wb_data,
     ldq_wb_error,
+    cb_load_tag,
     cb_read_index0,
     cb_read_index1,
     cb_read_index2,
@@ -54,6 +56,8 @@ module rdq_iss_cb (
     cb_head_load_error,
     cb_head_rdcr,
     cb_head_wrcr,
+    cb_head_store,
+    cb_head_early,
     cb_head_data,
     cb_head_flags
 );
@@ -75,6 +79,8 @@ module rdq_iss_cb (
   input wire cb_alloc_ill;
   input wire cb_alloc_rdcr;
   input wire cb_alloc_wrcr;
+  input wire cb_alloc_div;
+  input wire cb_alloc_store;
   output wire [RDQ_CB_IDX_W-1:0] cb_tail;
   output wire cb_full;
   output wire cb_empty;
@@ -86,17 +92,17 @@ module rdq_iss_cb (
   input wire [RDQ_FLAG_W-1:0] cb_pipe_flags;
   output wire [RDQ_TAG_W-1:0] cb_pipe_tag;
 
-  // Divide engine write
-  input wire div_wb_valid;
-  input wire [RDQ_CB_IDX_W-1:0] div_wb_index;
-  input wire [RDQ_DATA_W-1:0] div_wb_data;
-  input wire [RDQ_FLAG_W-1:0] div_wb_flags;
+  // Early-commit decision of the divide in flight, and its E8 result
+  input wire cb_early_mark;
+  input wire [RDQ_CB_IDX_W-1:0] cb_early_index;
+  input wire cb_div_arriving;
 
   // Load return write
   input wire ldq_wb_valid;
   input wire [RDQ_CB_IDX_W-1:0] ldq_wb_index;
   input wire [RDQ_DATA_W-1:0] ldq_wb_data;
   input wire ldq_wb_error;
+  output wire [RDQ_TAG_W-1:0] cb_load_tag;
 
   // Operand reads at issue
   input wire [RDQ_CB_IDX_W-1:0] cb_read_index0;
@@ -125,6 +131,8 @@ module rdq_iss_cb (
   output wire cb_head_load_error;
   output wire cb_head_rdcr;
   output wire cb_head_wrcr;
+  output wire cb_head_store;
+  output wire cb_head_early;
   output wire [RDQ_DATA_W-1:0] cb_head_data;
   output wire [RDQ_FLAG_W-1:0] cb_head_flags;
 
@@ -188,6 +196,9 @@ module rdq_iss_cb (
   wire [           RDQ_CB_DEPTH-1:0] cb_load_error_all;
   wire [           RDQ_CB_DEPTH-1:0] cb_rdcr_all;
   wire [           RDQ_CB_DEPTH-1:0] cb_wrcr_all;
+  wire [           RDQ_CB_DEPTH-1:0] cb_div_all;
+  wire [           RDQ_CB_DEPTH-1:0] cb_store_all;
+  wire [           RDQ_CB_DEPTH-1:0] cb_early_all;
 
   genvar entry;
   generate
@@ -200,6 +211,9 @@ module rdq_iss_cb (
       reg                   load_error_q;
       reg                   rdcr_q;
       reg                   wrcr_q;
+      reg                   div_q;
+      reg                   store_q;
+      reg                   early_q;
       reg  [ RDQ_TAG_W-1:0] tag_q;
       reg  [ RDQ_REG_W-1:0] dst_q;
       reg  [RDQ_DATA_W-1:0] data_q;
@@ -208,7 +222,7 @@ module rdq_iss_cb (
       wire                  alloc_hit = cb_alloc && (cb_tail_q == entry);
       wire                  commit_hit = cb_commit && cb_head_onehot_q[entry];
       wire                  pipe_hit = cb_pipe_wb && (cb_pipe_index == entry) && valid_q;
-      wire                  div_hit = div_wb_valid && (div_wb_index == entry) && valid_q;
+      wire                  early_hit = cb_early_mark && (cb_early_index == entry) && valid_q;
       wire                  load_hit = ldq_wb_valid && (ldq_wb_index == entry) && valid_q;
 
       // Valid and done
@@ -225,8 +239,18 @@ module rdq_iss_cb (
         end else if (commit_hit) begin
           valid_q <= 1'b0;
           done_q  <= 1'b0;
-        end else if (pipe_hit || div_hit || load_hit) begin
+        end else if (pipe_hit || load_hit) begin
           done_q <= 1'b1;
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          early_q <= 1'b0;
+        end else if (alloc_hit) begin
+          early_q <= 1'b0;
+        end else if (early_hit) begin
+          early_q <= 1'b1;
         end
       end
 
@@ -238,12 +262,16 @@ module rdq_iss_cb (
           ill_q         <= 1'b0;
           rdcr_q        <= 1'b0;
           wrcr_q        <= 1'b0;
+          div_q         <= 1'b0;
+          store_q       <= 1'b0;
         end else if (alloc_hit) begin
           write_reg_q   <= cb_alloc_write_reg;
           host_result_q <= cb_alloc_host_result;
           ill_q         <= cb_alloc_ill;
           rdcr_q        <= cb_alloc_rdcr;
           wrcr_q        <= cb_alloc_wrcr;
+          div_q         <= cb_alloc_div;
+          store_q       <= cb_alloc_store;
         end
       end
 
@@ -269,9 +297,6 @@ module rdq_iss_cb (
         if (pipe_hit) begin
           data_q  <= cb_pipe_data;
           flags_q <= cb_pipe_flags;
-        end else if (div_hit) begin
-          data_q  <= div_wb_data;
-          flags_q <= div_wb_flags;
         end else if (load_hit) begin
           data_q  <= ldq_wb_data;
           flags_q <= {RDQ_FLAG_W{1'b0}};
@@ -286,6 +311,9 @@ module rdq_iss_cb (
       assign cb_load_error_all[entry]                   = load_error_q;
       assign cb_rdcr_all[entry]                         = rdcr_q;
       assign cb_wrcr_all[entry]                         = wrcr_q;
+      assign cb_div_all[entry]                          = div_q;
+      assign cb_store_all[entry]                        = store_q;
+      assign cb_early_all[entry]                        = early_q;
       assign cb_tag_all[entry*RDQ_TAG_W+:RDQ_TAG_W]     = tag_q;
       assign cb_dst_all[entry*RDQ_REG_W+:RDQ_REG_W]     = dst_q;
       assign cb_data_all[entry*RDQ_DATA_W+:RDQ_DATA_W]  = data_q;
@@ -296,14 +324,19 @@ module rdq_iss_cb (
   // --------------------------------------------------------------------------
   // Commit terms
   // --------------------------------------------------------------------------
-  // Every entry forms its own terms, so the head select comes last.
-  wire [RDQ_CB_DEPTH-1:0] cb_ready_all = cb_valid & cb_done & ~(cb_rdcr_all & {RDQ_CB_DEPTH{cb_rdcr_hold}});
+  // Every entry forms its own terms, so the head select comes last. A
+  // divide cleared for early commit is ready before it is done, except in
+  // the cycle its result leaves E8, when it commits normally one cycle later.
+  wire [RDQ_CB_DEPTH-1:0] cb_done_all = cb_valid & cb_done & ~(cb_rdcr_all & {RDQ_CB_DEPTH{cb_rdcr_hold}});
+  wire [RDQ_CB_DEPTH-1:0] cb_undone_early_all = cb_valid & cb_div_all & cb_early_all & ~cb_done &
+      {RDQ_CB_DEPTH{!cb_div_arriving}};
+  wire [RDQ_CB_DEPTH-1:0] cb_ready_all = cb_done_all | cb_undone_early_all;
   wire [RDQ_CB_DEPTH-1:0] cb_trap_all;
 
   generate
     for (entry = 0; entry < RDQ_CB_DEPTH; entry = entry + 1) begin : gen_trap
       assign cb_trap_all[entry] = cb_ill_all[entry] || cb_load_error_all[entry] ||
-          (|(cb_flags_all[entry*RDQ_FLAG_W+:RDQ_FLAG_W] & cb_trap_enables));
+          (cb_done[entry] && (|(cb_flags_all[entry*RDQ_FLAG_W+:RDQ_FLAG_W] & cb_trap_enables)));
     end
   endgenerate
 
@@ -323,8 +356,9 @@ module rdq_iss_cb (
   // Commit decision and register write, one-hot select
   assign cb_head_ready = |(cb_head_onehot_q & cb_ready_all);
   assign cb_head_trap = |(cb_head_onehot_q & cb_trap_all);
-  assign cb_head_ready_trap = |(cb_head_onehot_q & cb_ready_all & cb_trap_all);
-  assign cb_head_ready_write = |(cb_head_onehot_q & cb_ready_all & ~cb_trap_all & cb_write_reg_all);
+  assign cb_head_ready_trap = |(cb_head_onehot_q & cb_done_all & cb_trap_all);
+  assign cb_head_ready_write = |(cb_head_onehot_q & cb_done_all & ~cb_trap_all & cb_write_reg_all);
+  assign cb_head_early = |(cb_head_onehot_q & cb_undone_early_all);
 
   genvar dst_bit;
   generate
@@ -346,10 +380,12 @@ module rdq_iss_cb (
   assign cb_head_load_error  = cb_load_error_all[cb_head_q];
   assign cb_head_rdcr        = cb_rdcr_all[cb_head_q];
   assign cb_head_wrcr        = cb_wrcr_all[cb_head_q];
+  assign cb_head_store       = cb_store_all[cb_head_q];
   assign cb_head_data        = cb_data_all[cb_head_q*RDQ_DATA_W+:RDQ_DATA_W];
   assign cb_head_flags       = cb_flags_all[cb_head_q*RDQ_FLAG_W+:RDQ_FLAG_W];
 
   // Tag of the pipeline write, for the observation nets
   assign cb_pipe_tag         = cb_tag_all[cb_pipe_index*RDQ_TAG_W+:RDQ_TAG_W];
+  assign cb_load_tag         = cb_tag_all[ldq_wb_index*RDQ_TAG_W+:RDQ_TAG_W];
 
 endmodule

@@ -6,15 +6,26 @@ module rdq_iss_ctl (
     clk,
     rst_n,
     ctl_flush,
+    ctl_keep_div,
     ctl_issue,
+    ctl_engine,
+    ctl_div,
     ctl_opcode,
     ctl_format,
     ctl_rm,
     ctl_index,
     ctl_arith,
     ctl_pass,
+    ctl_inject,
+    ctl_inject_div,
+    ctl_inject_opcode,
+    ctl_inject_format,
+    ctl_inject_rm,
+    ctl_inject_index,
     ctl_src0_e1,
+    ctl_src1_e1,
     ctl_host_e1,
+    ctl_host_e2,
     ctl_valid_all,
     ctl_opcode_all,
     ctl_format_all,
@@ -22,6 +33,7 @@ module rdq_iss_ctl (
     ctl_index_e8,
     ctl_arith_e8,
     ctl_pass_e8,
+    ctl_div_e8,
     ctl_pass_data_e8
 );
 
@@ -29,13 +41,22 @@ module rdq_iss_ctl (
 
   localparam integer CTL_STAGES = RDQ_LAT_PIPE;
   localparam integer CTL_HALF = RDQ_DATA_W / 2;
+  localparam integer CTL_WORD = RDQ_DATA_W / 4;
+
+  // Stage numbers, E1 in place 0
+  localparam integer CTL_E2 = 1;
+  localparam integer CTL_E3 = 2;
+  localparam integer CTL_E4 = 3;
 
   input wire clk;
   input wire rst_n;
   input wire ctl_flush;
+  input wire ctl_keep_div;
 
   // Operation leaving IS
   input wire ctl_issue;
+  input wire ctl_engine;
+  input wire ctl_div;
   input wire [RDQ_OPC_W-1:0] ctl_opcode;
   input wire [RDQ_FMT_W-1:0] ctl_format;
   input wire [RDQ_RM_W-1:0] ctl_rm;
@@ -43,9 +64,19 @@ module rdq_iss_ctl (
   input wire ctl_arith;
   input wire ctl_pass;
 
+  // Engine result that enters E4 in the next cycle
+  input wire ctl_inject;
+  input wire ctl_inject_div;
+  input wire [RDQ_OPC_W-1:0] ctl_inject_opcode;
+  input wire [RDQ_FMT_W-1:0] ctl_inject_format;
+  input wire [RDQ_RM_W-1:0] ctl_inject_rm;
+  input wire [RDQ_CB_IDX_W-1:0] ctl_inject_index;
+
   // E1 input flops, for the pass-through result
   input wire [RDQ_DATA_W-1:0] ctl_src0_e1;
+  input wire [RDQ_DATA_W-1:0] ctl_src1_e1;
   input wire [RDQ_HOST_W-1:0] ctl_host_e1;
+  output reg [RDQ_HOST_W-1:0] ctl_host_e2;
 
   // Stage N in bit or field N-1
   output wire [CTL_STAGES-1:0] ctl_valid_all;
@@ -57,36 +88,91 @@ module rdq_iss_ctl (
   output wire [RDQ_CB_IDX_W-1:0] ctl_index_e8;
   output wire ctl_arith_e8;
   output wire ctl_pass_e8;
+  output wire ctl_div_e8;
   output wire [RDQ_DATA_W-1:0] ctl_pass_data_e8;
 
   // --------------------------------------------------------------------------
   // Control shift register
   // --------------------------------------------------------------------------
+  // An engine operation leaves the line after E2, and its result comes back
+  // into E4 from its slot record. A flush keeps only the stages of a divide
+  // that has committed early.
   reg [             CTL_STAGES-1:0] ctl_valid_q;
   reg [             CTL_STAGES-1:0] ctl_arith_q;
   reg [             CTL_STAGES-1:0] ctl_pass_q;
+  reg [             CTL_STAGES-1:0] ctl_engine_q;
+  reg [             CTL_STAGES-1:0] ctl_div_q;
   reg [   CTL_STAGES*RDQ_OPC_W-1:0] ctl_opcode_q;
   reg [   CTL_STAGES*RDQ_FMT_W-1:0] ctl_format_q;
   reg [    CTL_STAGES*RDQ_RM_W-1:0] ctl_rm_q;
   reg [CTL_STAGES*RDQ_CB_IDX_W-1:0] ctl_index_q;
+
+  reg [             CTL_STAGES-1:0] ctl_valid_next;
+  reg [             CTL_STAGES-1:0] ctl_arith_next;
+  reg [             CTL_STAGES-1:0] ctl_pass_next;
+  reg [             CTL_STAGES-1:0] ctl_engine_next;
+  reg [             CTL_STAGES-1:0] ctl_div_next;
+  reg [   CTL_STAGES*RDQ_OPC_W-1:0] ctl_opcode_next;
+  reg [   CTL_STAGES*RDQ_FMT_W-1:0] ctl_format_next;
+  reg [    CTL_STAGES*RDQ_RM_W-1:0] ctl_rm_next;
+  reg [CTL_STAGES*RDQ_CB_IDX_W-1:0] ctl_index_next;
+
+  // Shift by one stage
+  always @(*) begin
+    ctl_valid_next         = {ctl_valid_q[CTL_STAGES-2:0], ctl_issue};
+    ctl_arith_next         = {ctl_arith_q[CTL_STAGES-2:0], ctl_arith};
+    ctl_pass_next          = {ctl_pass_q[CTL_STAGES-2:0], ctl_pass};
+    ctl_engine_next        = {ctl_engine_q[CTL_STAGES-2:0], ctl_engine};
+    ctl_div_next           = {ctl_div_q[CTL_STAGES-2:0], ctl_div};
+    ctl_opcode_next        = {ctl_opcode_q[(CTL_STAGES-1)*RDQ_OPC_W-1:0], ctl_opcode};
+    ctl_format_next        = {ctl_format_q[(CTL_STAGES-1)*RDQ_FMT_W-1:0], ctl_format};
+    ctl_rm_next            = {ctl_rm_q[(CTL_STAGES-1)*RDQ_RM_W-1:0], ctl_rm};
+    ctl_index_next         = {ctl_index_q[(CTL_STAGES-1)*RDQ_CB_IDX_W-1:0], ctl_index};
+
+    // Engine operations stop at E2
+    ctl_valid_next[CTL_E3] = ctl_valid_q[CTL_E2] && !ctl_engine_q[CTL_E2];
+
+    // Reserved engine result into E4
+    if (ctl_inject) begin
+      ctl_valid_next[CTL_E4]                            = 1'b1;
+      ctl_arith_next[CTL_E4]                            = 1'b1;
+      ctl_pass_next[CTL_E4]                             = 1'b0;
+      ctl_engine_next[CTL_E4]                           = 1'b1;
+      ctl_div_next[CTL_E4]                              = ctl_inject_div;
+      ctl_opcode_next[CTL_E4*RDQ_OPC_W+:RDQ_OPC_W]      = ctl_inject_opcode;
+      ctl_format_next[CTL_E4*RDQ_FMT_W+:RDQ_FMT_W]      = ctl_inject_format;
+      ctl_rm_next[CTL_E4*RDQ_RM_W+:RDQ_RM_W]            = ctl_inject_rm;
+      ctl_index_next[CTL_E4*RDQ_CB_IDX_W+:RDQ_CB_IDX_W] = ctl_inject_index;
+    end
+
+    // Flush
+    if (ctl_flush) begin
+      ctl_valid_next = ctl_valid_next & ctl_div_next & {CTL_STAGES{ctl_keep_div}} &
+          {{(CTL_STAGES - CTL_E4) {1'b1}}, {CTL_E4{1'b0}}};
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctl_valid_q  <= {CTL_STAGES{1'b0}};
       ctl_arith_q  <= {CTL_STAGES{1'b0}};
       ctl_pass_q   <= {CTL_STAGES{1'b0}};
+      ctl_engine_q <= {CTL_STAGES{1'b0}};
+      ctl_div_q    <= {CTL_STAGES{1'b0}};
       ctl_opcode_q <= {(CTL_STAGES * RDQ_OPC_W) {1'b0}};
       ctl_format_q <= {(CTL_STAGES * RDQ_FMT_W) {1'b0}};
       ctl_rm_q     <= {(CTL_STAGES * RDQ_RM_W) {1'b0}};
       ctl_index_q  <= {(CTL_STAGES * RDQ_CB_IDX_W) {1'b0}};
     end else begin
-      ctl_valid_q  <= ctl_flush ? {CTL_STAGES{1'b0}} : {ctl_valid_q[CTL_STAGES-2:0], ctl_issue};
-      ctl_arith_q  <= {ctl_arith_q[CTL_STAGES-2:0], ctl_arith};
-      ctl_pass_q   <= {ctl_pass_q[CTL_STAGES-2:0], ctl_pass};
-      ctl_opcode_q <= {ctl_opcode_q[(CTL_STAGES-1)*RDQ_OPC_W-1:0], ctl_opcode};
-      ctl_format_q <= {ctl_format_q[(CTL_STAGES-1)*RDQ_FMT_W-1:0], ctl_format};
-      ctl_rm_q     <= {ctl_rm_q[(CTL_STAGES-1)*RDQ_RM_W-1:0], ctl_rm};
-      ctl_index_q  <= {ctl_index_q[(CTL_STAGES-1)*RDQ_CB_IDX_W-1:0], ctl_index};
+      ctl_valid_q  <= ctl_valid_next;
+      ctl_arith_q  <= ctl_arith_next;
+      ctl_pass_q   <= ctl_pass_next;
+      ctl_engine_q <= ctl_engine_next;
+      ctl_div_q    <= ctl_div_next;
+      ctl_opcode_q <= ctl_opcode_next;
+      ctl_format_q <= ctl_format_next;
+      ctl_rm_q     <= ctl_rm_next;
+      ctl_index_q  <= ctl_index_next;
     end
   end
 
@@ -97,14 +183,55 @@ module rdq_iss_ctl (
   assign ctl_index_e8   = ctl_index_q[(CTL_STAGES-1)*RDQ_CB_IDX_W+:RDQ_CB_IDX_W];
   assign ctl_arith_e8   = ctl_arith_q[CTL_STAGES-1];
   assign ctl_pass_e8    = ctl_pass_q[CTL_STAGES-1];
+  assign ctl_div_e8     = ctl_div_q[CTL_STAGES-1];
+
+  // Host data for the engines
+  always @(posedge clk) begin
+    if (ctl_valid_q[0]) begin
+      ctl_host_e2 <= ctl_host_e1;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Pass-through result
   // --------------------------------------------------------------------------
   // Formed in E1 from the operand and host flops, then carried to E8. For a
   // half move the operand is the destination register, read as source 0.
-  wire [ RDQ_OPC_W-1:0] ctl_opcode_e1 = ctl_opcode_q[RDQ_OPC_W-1:0];
-  reg  [RDQ_DATA_W-1:0] ctl_pass_data_e1;
+  wire [RDQ_OPC_W-1:0] ctl_opcode_e1 = ctl_opcode_q[RDQ_OPC_W-1:0];
+  wire [RDQ_FMT_W-1:0] ctl_format_e1 = ctl_format_q[RDQ_FMT_W-1:0];
+  reg [RDQ_DATA_W-1:0] ctl_pass_data_e1;
+
+  // Sign operations, with the sign at bit 63 for decimal64
+  wire ctl_narrow_e1 = (ctl_format_e1 == RDQ_FMT_D64);
+  wire ctl_sign1_e1 = ctl_narrow_e1 ? ctl_src1_e1[CTL_HALF-1] : ctl_src1_e1[RDQ_DATA_W-1];
+  reg ctl_sign_e1;
+  reg [RDQ_DATA_W-1:0] ctl_sign_data_e1;
+
+  always @(*) begin
+    case (ctl_opcode_e1)
+      RDQ_OP_NEG:
+      ctl_sign_e1 = !(ctl_narrow_e1 ? ctl_src0_e1[CTL_HALF-1] : ctl_src0_e1[RDQ_DATA_W-1]);
+      RDQ_OP_CPSGN: ctl_sign_e1 = ctl_sign1_e1;
+      default: ctl_sign_e1 = 1'b0;
+    endcase
+    if (ctl_narrow_e1) begin
+      ctl_sign_data_e1 = {{CTL_HALF{1'b0}}, ctl_sign_e1, ctl_src0_e1[CTL_HALF-2:0]};
+    end else begin
+      ctl_sign_data_e1 = {ctl_sign_e1, ctl_src0_e1[RDQ_DATA_W-2:0]};
+    end
+  end
+
+  // Store data, with the bytes above the access size cleared
+  reg [RDQ_DATA_W-1:0] ctl_store_data_e1;
+
+  always @(*) begin
+    case (ctl_format_e1)
+      RDQ_FMT_D32:
+      ctl_store_data_e1 = {{(RDQ_DATA_W - CTL_WORD) {1'b0}}, ctl_src0_e1[CTL_WORD-1:0]};
+      RDQ_FMT_D64, RDQ_FMT_B64: ctl_store_data_e1 = {{CTL_HALF{1'b0}}, ctl_src0_e1[CTL_HALF-1:0]};
+      default: ctl_store_data_e1 = ctl_src0_e1;
+    endcase
+  end
 
   always @(*) begin
     case (ctl_opcode_e1)
@@ -113,7 +240,9 @@ module rdq_iss_ctl (
       RDQ_OP_MVRL: ctl_pass_data_e1 = {{CTL_HALF{1'b0}}, ctl_src0_e1[CTL_HALF-1:0]};
       RDQ_OP_MVRH: ctl_pass_data_e1 = {{CTL_HALF{1'b0}}, ctl_src0_e1[RDQ_DATA_W-1:CTL_HALF]};
       RDQ_OP_WRCR: ctl_pass_data_e1 = {{CTL_HALF{1'b0}}, ctl_host_e1};
-      default:     ctl_pass_data_e1 = {RDQ_DATA_W{1'b0}};
+      RDQ_OP_NEG, RDQ_OP_ABS, RDQ_OP_CPSGN: ctl_pass_data_e1 = ctl_sign_data_e1;
+      RDQ_OP_ST: ctl_pass_data_e1 = ctl_store_data_e1;
+      default: ctl_pass_data_e1 = {RDQ_DATA_W{1'b0}};
     endcase
   end
 

@@ -11,6 +11,13 @@ module rdq_iss_rq (
     rq_push_trap,
     rq_push_cause,
     rq_push_host,
+    rq_push_pending,
+    rq_push_store,
+    rq_push_index,
+    rq_fill,
+    rq_fill_index,
+    rq_fill_flags,
+    rq_store_fill,
     rq_full,
     retire_valid,
     retire_ready,
@@ -24,6 +31,7 @@ module rdq_iss_rq (
   `include "rdq_defs.vh"
 
   localparam integer RQ_CNT_W = RDQ_RQ_IDX_W + 1;
+  localparam integer RQ_ST_CNT_W = RDQ_SQ_IDX_W + 1;
 
   // Entry layout
   localparam integer RQ_HOST_LO = 0;
@@ -44,6 +52,15 @@ module rdq_iss_rq (
   input wire [RDQ_CAUSE_W-1:0] rq_push_cause;
   input wire [RDQ_HOST_W-1:0] rq_push_host;
   output wire rq_full;
+
+  // Placeholders, completed later in place
+  input wire rq_push_pending;
+  input wire rq_push_store;
+  output wire [RDQ_RQ_IDX_W-1:0] rq_push_index;
+  input wire rq_fill;
+  input wire [RDQ_RQ_IDX_W-1:0] rq_fill_index;
+  input wire [RDQ_FLAG_W-1:0] rq_fill_flags;
+  input wire rq_store_fill;
 
   // Retire port
   output wire retire_valid;
@@ -83,27 +100,100 @@ module rdq_iss_rq (
     end
   end
 
-  assign rq_full      = (rq_count_q == RDQ_RQ_DEPTH[RQ_CNT_W-1:0]);
-  assign retire_valid = (rq_count_q != {RQ_CNT_W{1'b0}});
+  assign rq_full       = (rq_count_q == RDQ_RQ_DEPTH[RQ_CNT_W-1:0]);
+  assign rq_push_index = rq_tail_q;
+
+  // --------------------------------------------------------------------------
+  // Store placeholders
+  // --------------------------------------------------------------------------
+  // The L1 accepts stores in commit order, so the report index of each
+  // committed store waits in a small FIFO and the oldest one is completed.
+  reg  [RDQ_SQ_IDX_W-1:0] rq_st_head_q;
+  reg  [RDQ_SQ_IDX_W-1:0] rq_st_tail_q;
+  reg  [ RQ_ST_CNT_W-1:0] rq_st_count_q;
+  wire [RDQ_RQ_IDX_W-1:0] rq_st_fill_index;
+  wire                    rq_store_waiting;
+
+  wire                    rq_st_push = rq_push && rq_push_pending && rq_push_store;
+  wire                    rq_st_pop = rq_store_fill && rq_store_waiting;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_st_head_q  <= {RDQ_SQ_IDX_W{1'b0}};
+      rq_st_tail_q  <= {RDQ_SQ_IDX_W{1'b0}};
+      rq_st_count_q <= {RQ_ST_CNT_W{1'b0}};
+    end else begin
+      if (rq_st_push) begin
+        rq_st_tail_q <= rq_st_tail_q + 1'b1;
+      end
+      if (rq_st_pop) begin
+        rq_st_head_q <= rq_st_head_q + 1'b1;
+      end
+      if (rq_st_push && !rq_st_pop) begin
+        rq_st_count_q <= rq_st_count_q + 1'b1;
+      end else if (rq_st_pop && !rq_st_push) begin
+        rq_st_count_q <= rq_st_count_q - 1'b1;
+      end
+    end
+  end
+
+  wire [RDQ_SQ_DEPTH*RDQ_RQ_IDX_W-1:0] rq_st_all;
+
+  genvar store;
+  generate
+    for (store = 0; store < RDQ_SQ_DEPTH; store = store + 1) begin : gen_store
+      reg [RDQ_RQ_IDX_W-1:0] index_q;
+
+      always @(posedge clk) begin
+        if (rq_st_push && (rq_st_tail_q == store)) begin
+          index_q <= rq_tail_q;
+        end
+      end
+
+      assign rq_st_all[store*RDQ_RQ_IDX_W+:RDQ_RQ_IDX_W] = index_q;
+    end
+  endgenerate
+
+  assign rq_st_fill_index = rq_st_all[rq_st_head_q*RDQ_RQ_IDX_W+:RDQ_RQ_IDX_W];
+  assign rq_store_waiting = (rq_st_count_q != {RQ_ST_CNT_W{1'b0}});
 
   // --------------------------------------------------------------------------
   // Entries
   // --------------------------------------------------------------------------
   wire [RQ_W-1:0] rq_in = {rq_push_tag, rq_push_flags, rq_push_trap, rq_push_cause, rq_push_host};
   wire [RDQ_RQ_DEPTH*RQ_W-1:0] rq_all;
+  wire [RDQ_RQ_DEPTH-1:0] rq_pending;
 
   genvar entry;
   generate
     for (entry = 0; entry < RDQ_RQ_DEPTH; entry = entry + 1) begin : gen_entry
-      reg [RQ_W-1:0] report_q;
+      reg  [RQ_W-1:0] report_q;
+      reg             pending_q;
+
+      wire            push_hit = rq_push && (rq_tail_q == entry);
+      wire            fill_hit = rq_fill && (rq_fill_index == entry);
+      wire            store_hit = rq_st_pop && (rq_st_fill_index == entry);
 
       always @(posedge clk) begin
-        if (rq_push && (rq_tail_q == entry)) begin
+        if (push_hit) begin
           report_q <= rq_in;
+        end else if (fill_hit) begin
+          report_q[RQ_FLAGS_LO+:RDQ_FLAG_W] <= rq_fill_flags;
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pending_q <= 1'b0;
+        end else if (push_hit) begin
+          pending_q <= rq_push_pending;
+        end else if (fill_hit || store_hit) begin
+          pending_q <= 1'b0;
         end
       end
 
       assign rq_all[entry*RQ_W+:RQ_W] = report_q;
+      assign rq_pending[entry] = pending_q;
     end
   endgenerate
 
@@ -111,6 +201,9 @@ module rdq_iss_rq (
   // Head report
   // --------------------------------------------------------------------------
   wire [RQ_W-1:0] rq_head = rq_all[rq_head_q*RQ_W+:RQ_W];
+
+  // A placeholder at the head holds back every report behind it.
+  assign retire_valid = (rq_count_q != {RQ_CNT_W{1'b0}}) && !rq_pending[rq_head_q];
 
   assign retire_tag   = rq_head[RQ_TAG_LO+:RDQ_TAG_W];
   assign retire_flags = rq_head[RQ_FLAGS_LO+:RDQ_FLAG_W];

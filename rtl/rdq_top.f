@@ -9,11 +9,15 @@ rtl/rdq_iss_iq.v
 rtl/rdq_iss_dec.v
 rtl/rdq_iss_sb.v
 rtl/rdq_iss_slot.v
+rtl/rdq_iss_div.v
 rtl/rdq_iss_ctl.v
 rtl/rdq_iss_cb.v
 rtl/rdq_iss_cr.v
 rtl/rdq_iss_rq.v
 rtl/rdq_rf.v
+rtl/rdq_rf_mem.v
+rtl/rdq_rf_lq.v
+rtl/rdq_rf_sq.v
 rtl/rdq_unp.v
 rtl/rdq_dpd_dec.v
 rtl/rdq_lzc.v
@@ -30,3 +34,23 @@ rtl/rdq_rnd_dec.v
 rtl/rdq_rnd_inc.v
 rtl/rdq_pak.v
 rtl/rdq_dpd_enc.v
+rtl/rdq_bmul.v
+rtl/rdq_bmul_arr.v
+rtl/rdq_bmul_csa.v
+rtl/rdq_bmul_fma.v
+rtl/rdq_bmul_lza.v
+rtl/rdq_bmul_cvt.v
+rtl/rdq_dmul.v
+rtl/rdq_dmul_mult.v
+rtl/rdq_dmul_dbl.v
+rtl/rdq_dmul_cpa.v
+rtl/rdq_dmul_win.v
+rtl/rdq_div.v
+rtl/rdq_div_ec.v
+rtl/rdq_ddiv.v
+rtl/rdq_ddiv_iter.v
+rtl/rdq_ddiv_mult.v
+rtl/rdq_ddiv_cpa.v
+rtl/rdq_bdiv.v
+rtl/rdq_bdiv_step.v
+rtl/rdq_bdiv_sel.v

@@ -66,21 +66,17 @@ module rdq_top (
   input wire trap_ack;
 
   // Memory port
-  // The load and store queues are not in the design yet. Requests are held
-  // off and responses are ignored until they are.
   output wire mreq_valid;
+  input wire mreq_ready;
   output wire mreq_write;
   output wire [RDQ_MSIZE_W-1:0] mreq_size;
   output wire [RDQ_ADDR_W-1:0] mreq_addr;
   output wire [RDQ_MTAG_W-1:0] mreq_tag;
   output wire [RDQ_DATA_W-1:0] mreq_wdata;
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire mreq_ready;
   input wire mrsp_valid;
   input wire [RDQ_MTAG_W-1:0] mrsp_tag;
   input wire [RDQ_DATA_W-1:0] mrsp_data;
   input wire mrsp_error;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // --------------------------------------------------------------------------
   // Reset
@@ -153,6 +149,37 @@ module rdq_top (
   wire rf_wen0;
   wire [RDQ_REG_W-1:0] rf_waddr0;
   wire [RDQ_DATA_W-1:0] rf_wdata0;
+  wire rf_wen1;
+  wire [RDQ_REG_W-1:0] rf_waddr1;
+  wire [RDQ_DATA_W-1:0] rf_wdata1;
+
+  // Engine control
+  wire [RDQ_HOST_W-1:0] iss_host_e2;
+  // The cancel and the enables reach the divide engine once it is
+  // instantiated.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire iss_div_cancel;
+  wire [RDQ_FLAG_W-1:0] iss_trap_enables;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Memory queues
+  wire iss_flush;
+  wire iss_ld_alloc;
+  wire [RDQ_CB_IDX_W-1:0] iss_ld_index;
+  wire [RDQ_ADDR_W-1:0] iss_ld_addr;
+  wire [RDQ_MSIZE_W-1:0] iss_ld_size;
+  wire iss_st_alloc;
+  wire [RDQ_ADDR_W-1:0] iss_st_addr;
+  wire [RDQ_MSIZE_W-1:0] iss_st_size;
+  wire iss_st_commit;
+  wire [RDQ_DATA_W-1:0] iss_st_data;
+  wire rf_lq_full;
+  wire rf_sq_full;
+  wire rf_st_accept;
+  wire ldq_wb_valid;
+  wire [RDQ_CB_IDX_W-1:0] ldq_wb_index;
+  wire [RDQ_DATA_W-1:0] ldq_wb_data;
+  wire ldq_wb_error;
 
   // E8 result
   wire [RDQ_DATA_W-1:0] pak_data_e8;
@@ -172,54 +199,81 @@ module rdq_top (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // --------------------------------------------------------------------------
-  // Units not in the design yet
+  // Engine results into E4
   // --------------------------------------------------------------------------
-  // Multipliers
-  wire mul_valid_e4 = 1'b0;
-  wire [RDQ_WIN_W-1:0] mul_sum_e4 = {RDQ_WIN_W{1'b0}};
-  wire [RDQ_WIN_W-1:0] mul_carry_e4 = {RDQ_WIN_W{1'b0}};
-  wire mul_cin_e4 = 1'b0;
-  wire mul_sticky_e4 = 1'b0;
-  wire mul_sign_e4 = 1'b0;
-  wire [RDQ_EXP_W-1:0] mul_exp_e4 = {RDQ_EXP_W{1'b0}};
-  wire [RDQ_EXP_W-1:0] mul_pref_e4 = {RDQ_EXP_W{1'b0}};
-  wire mul_spec_e4 = 1'b0;
-  wire [2:0] mul_spec_class_e4 = 3'd0;
-  wire mul_spec_sign_e4 = 1'b0;
-  wire [RDQ_COEF_W-1:0] mul_spec_pay_e4 = {RDQ_COEF_W{1'b0}};
-  wire [RDQ_FLAG_W-1:0] mul_spec_flags_e4 = {RDQ_FLAG_W{1'b0}};
+  wire bmul_valid_e4;
+  wire [RDQ_WIN_W-1:0] bmul_sum_e4;
+  wire [RDQ_WIN_W-1:0] bmul_carry_e4;
+  wire bmul_cin_e4;
+  wire bmul_sticky_e4;
+  wire bmul_sign_e4;
+  wire [RDQ_EXP_W-1:0] bmul_exp_e4;
+  wire [RDQ_EXP_W-1:0] bmul_pref_e4;
+  wire bmul_spec_e4;
+  wire [2:0] bmul_spec_class_e4;
+  wire bmul_spec_sign_e4;
+  wire [RDQ_COEF_W-1:0] bmul_spec_pay_e4;
+  wire [RDQ_FLAG_W-1:0] bmul_spec_flags_e4;
 
-  // Divide engine
-  wire div_busy = 1'b0;
-  wire div_early_busy = 1'b0;
-  wire div_wb_valid = 1'b0;
-  wire [RDQ_CB_IDX_W-1:0] div_wb_index = {RDQ_CB_IDX_W{1'b0}};
-  wire [RDQ_DATA_W-1:0] div_wb_data = {RDQ_DATA_W{1'b0}};
-  wire [RDQ_FLAG_W-1:0] div_wb_flags = {RDQ_FLAG_W{1'b0}};
-  wire rf_wen1 = 1'b0;
-  wire [RDQ_REG_W-1:0] rf_waddr1 = {RDQ_REG_W{1'b0}};
-  wire [RDQ_DATA_W-1:0] rf_wdata1 = {RDQ_DATA_W{1'b0}};
+  wire dmul_valid_e4;
+  wire [RDQ_WIN_W-1:0] dmul_sum_e4;
+  wire [RDQ_WIN_W-1:0] dmul_carry_e4;
+  wire dmul_cin_e4;
+  wire dmul_sticky_e4;
+  wire dmul_sign_e4;
+  wire [RDQ_EXP_W-1:0] dmul_exp_e4;
+  wire [RDQ_EXP_W-1:0] dmul_pref_e4;
+  wire dmul_spec_e4;
+  wire [2:0] dmul_spec_class_e4;
+  wire dmul_spec_sign_e4;
+  wire [RDQ_COEF_W-1:0] dmul_spec_pay_e4;
+  wire [RDQ_FLAG_W-1:0] dmul_spec_flags_e4;
 
-  // Load return
-  wire ldq_wb_valid = 1'b0;
-  wire [RDQ_CB_IDX_W-1:0] ldq_wb_index = {RDQ_CB_IDX_W{1'b0}};
-  wire [RDQ_DATA_W-1:0] ldq_wb_data = {RDQ_DATA_W{1'b0}};
-  wire ldq_wb_error = 1'b0;
+  wire div_valid_e4;
+  wire [RDQ_WIN_W-1:0] div_sum_e4;
+  wire [RDQ_WIN_W-1:0] div_carry_e4;
+  wire div_cin_e4;
+  wire div_sticky_e4;
+  wire div_sign_e4;
+  wire [RDQ_EXP_W-1:0] div_exp_e4;
+  wire [RDQ_EXP_W-1:0] div_pref_e4;
+  wire div_spec_e4;
+  wire [2:0] div_spec_class_e4;
+  wire div_spec_sign_e4;
+  wire [RDQ_COEF_W-1:0] div_spec_pay_e4;
+  wire [RDQ_FLAG_W-1:0] div_spec_flags_e4;
+  wire div_ec_valid;
+  wire div_ec_ok;
 
-  // The divide engine and the load return only follow their tie-offs until
-  // they are built, so their observation tags stay 0.
-  assign obs_dwb_fire = div_wb_valid;
-  assign obs_dwb_tag = {RDQ_TAG_W{1'b0}};
-  assign obs_lwb_fire = ldq_wb_valid;
-  assign obs_lwb_tag = {RDQ_TAG_W{1'b0}};
-
-  // Memory requests
-  assign mreq_valid = 1'b0;
-  assign mreq_write = 1'b0;
-  assign mreq_size = RDQ_MSIZE_4;
-  assign mreq_addr = {RDQ_ADDR_W{1'b0}};
-  assign mreq_tag = {RDQ_MTAG_W{1'b0}};
-  assign mreq_wdata = {RDQ_DATA_W{1'b0}};
+  // Issue reserves one engine result per E4 cycle, so the bundles are ORed,
+  // each masked by its own valid.
+  wire mul_valid_e4 = bmul_valid_e4 || dmul_valid_e4 || div_valid_e4;
+  wire [RDQ_WIN_W-1:0] mul_sum_e4 = ({RDQ_WIN_W{bmul_valid_e4}} & bmul_sum_e4) |
+      ({RDQ_WIN_W{dmul_valid_e4}} & dmul_sum_e4) | ({RDQ_WIN_W{div_valid_e4}} & div_sum_e4);
+  wire [RDQ_WIN_W-1:0] mul_carry_e4 = ({RDQ_WIN_W{bmul_valid_e4}} & bmul_carry_e4) |
+      ({RDQ_WIN_W{dmul_valid_e4}} & dmul_carry_e4) | ({RDQ_WIN_W{div_valid_e4}} & div_carry_e4);
+  wire mul_cin_e4 = (bmul_valid_e4 && bmul_cin_e4) || (dmul_valid_e4 && dmul_cin_e4) ||
+      (div_valid_e4 && div_cin_e4);
+  wire mul_sticky_e4 = (bmul_valid_e4 && bmul_sticky_e4) || (dmul_valid_e4 && dmul_sticky_e4) ||
+      (div_valid_e4 && div_sticky_e4);
+  wire mul_sign_e4 = (bmul_valid_e4 && bmul_sign_e4) || (dmul_valid_e4 && dmul_sign_e4) ||
+      (div_valid_e4 && div_sign_e4);
+  wire [RDQ_EXP_W-1:0] mul_exp_e4 = ({RDQ_EXP_W{bmul_valid_e4}} & bmul_exp_e4) |
+      ({RDQ_EXP_W{dmul_valid_e4}} & dmul_exp_e4) | ({RDQ_EXP_W{div_valid_e4}} & div_exp_e4);
+  wire [RDQ_EXP_W-1:0] mul_pref_e4 = ({RDQ_EXP_W{bmul_valid_e4}} & bmul_pref_e4) |
+      ({RDQ_EXP_W{dmul_valid_e4}} & dmul_pref_e4) | ({RDQ_EXP_W{div_valid_e4}} & div_pref_e4);
+  wire mul_spec_e4 = (bmul_valid_e4 && bmul_spec_e4) || (dmul_valid_e4 && dmul_spec_e4) ||
+      (div_valid_e4 && div_spec_e4);
+  wire [2:0] mul_spec_class_e4 = ({3{bmul_valid_e4}} & bmul_spec_class_e4) |
+      ({3{dmul_valid_e4}} & dmul_spec_class_e4) | ({3{div_valid_e4}} & div_spec_class_e4);
+  wire mul_spec_sign_e4 = (bmul_valid_e4 && bmul_spec_sign_e4) ||
+      (dmul_valid_e4 && dmul_spec_sign_e4) || (div_valid_e4 && div_spec_sign_e4);
+  wire [RDQ_COEF_W-1:0] mul_spec_pay_e4 = ({RDQ_COEF_W{bmul_valid_e4}} & bmul_spec_pay_e4) |
+      ({RDQ_COEF_W{dmul_valid_e4}} & dmul_spec_pay_e4) |
+      ({RDQ_COEF_W{div_valid_e4}} & div_spec_pay_e4);
+  wire [RDQ_FLAG_W-1:0] mul_spec_flags_e4 = ({RDQ_FLAG_W{bmul_valid_e4}} & bmul_spec_flags_e4) |
+      ({RDQ_FLAG_W{dmul_valid_e4}} & dmul_spec_flags_e4) |
+      ({RDQ_FLAG_W{div_valid_e4}} & div_spec_flags_e4);
 
   // --------------------------------------------------------------------------
   // Issue and retirement
@@ -255,6 +309,9 @@ module rdq_top (
       .rf_wen0             (rf_wen0),
       .rf_waddr0           (rf_waddr0),
       .rf_wdata0           (rf_wdata0),
+      .rf_wen1             (rf_wen1),
+      .rf_waddr1           (rf_waddr1),
+      .rf_wdata1           (rf_wdata1),
       .iss_valid_e1        (iss_valid_e1),
       .iss_valid_e2        (iss_valid_e2),
       .iss_valid_e3        (iss_valid_e3),
@@ -291,14 +348,26 @@ module rdq_top (
       .iss_src1_e1         (iss_src1_e1),
       .iss_src2_e1         (iss_src2_e1),
       .iss_host_e1         (iss_host_e1),
+      .iss_host_e2         (iss_host_e2),
       .pak_data_e8         (pak_data_e8),
       .pak_flags_e8        (pak_flags_e8),
-      .div_busy            (div_busy),
-      .div_early_busy      (div_early_busy),
-      .div_wb_valid        (div_wb_valid),
-      .div_wb_index        (div_wb_index),
-      .div_wb_data         (div_wb_data),
-      .div_wb_flags        (div_wb_flags),
+      .iss_flush           (iss_flush),
+      .iss_div_cancel      (iss_div_cancel),
+      .iss_trap_enables    (iss_trap_enables),
+      .div_ec_valid        (div_ec_valid),
+      .div_ec_ok           (div_ec_ok),
+      .iss_ld_alloc        (iss_ld_alloc),
+      .iss_ld_index        (iss_ld_index),
+      .iss_ld_addr         (iss_ld_addr),
+      .iss_ld_size         (iss_ld_size),
+      .iss_st_alloc        (iss_st_alloc),
+      .iss_st_addr         (iss_st_addr),
+      .iss_st_size         (iss_st_size),
+      .iss_st_commit       (iss_st_commit),
+      .iss_st_data         (iss_st_data),
+      .rf_lq_full          (rf_lq_full),
+      .rf_sq_full          (rf_sq_full),
+      .rf_st_accept        (rf_st_accept),
       .ldq_wb_valid        (ldq_wb_valid),
       .ldq_wb_index        (ldq_wb_index),
       .ldq_wb_data         (ldq_wb_data),
@@ -307,27 +376,59 @@ module rdq_top (
       .iss_obs_is_tag      (obs_is_tag),
       .iss_obs_wb_fire     (obs_wb_fire),
       .iss_obs_wb_tag      (obs_wb_tag),
+      .iss_obs_dwb_fire    (obs_dwb_fire),
+      .iss_obs_dwb_tag     (obs_dwb_tag),
+      .iss_obs_lwb_fire    (obs_lwb_fire),
+      .iss_obs_lwb_tag     (obs_lwb_tag),
       .iss_obs_stall_struct(obs_stall_struct)
   );
 
   // --------------------------------------------------------------------------
-  // Register file
+  // Register file and memory queues
   // --------------------------------------------------------------------------
   rdq_rf u_rf (
-      .clk      (clk),
-      .rst_n    (rst_sync_n),
-      .rf_raddr0(rf_raddr0),
-      .rf_raddr1(rf_raddr1),
-      .rf_raddr2(rf_raddr2),
-      .rf_rdata0(rf_rdata0),
-      .rf_rdata1(rf_rdata1),
-      .rf_rdata2(rf_rdata2),
-      .rf_wen0  (rf_wen0),
-      .rf_waddr0(rf_waddr0),
-      .rf_wdata0(rf_wdata0),
-      .rf_wen1  (rf_wen1),
-      .rf_waddr1(rf_waddr1),
-      .rf_wdata1(rf_wdata1)
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .rf_raddr0    (rf_raddr0),
+      .rf_raddr1    (rf_raddr1),
+      .rf_raddr2    (rf_raddr2),
+      .rf_rdata0    (rf_rdata0),
+      .rf_rdata1    (rf_rdata1),
+      .rf_rdata2    (rf_rdata2),
+      .rf_wen0      (rf_wen0),
+      .rf_waddr0    (rf_waddr0),
+      .rf_wdata0    (rf_wdata0),
+      .rf_wen1      (rf_wen1),
+      .rf_waddr1    (rf_waddr1),
+      .rf_wdata1    (rf_wdata1),
+      .iss_ld_alloc (iss_ld_alloc),
+      .iss_ld_index (iss_ld_index),
+      .iss_ld_addr  (iss_ld_addr),
+      .iss_ld_size  (iss_ld_size),
+      .iss_st_alloc (iss_st_alloc),
+      .iss_st_addr  (iss_st_addr),
+      .iss_st_size  (iss_st_size),
+      .iss_st_commit(iss_st_commit),
+      .iss_st_data  (iss_st_data),
+      .iss_flush    (iss_flush),
+      .rf_lq_full   (rf_lq_full),
+      .rf_sq_full   (rf_sq_full),
+      .ldq_wb_valid (ldq_wb_valid),
+      .ldq_wb_index (ldq_wb_index),
+      .ldq_wb_data  (ldq_wb_data),
+      .ldq_wb_error (ldq_wb_error),
+      .rf_st_accept (rf_st_accept),
+      .mreq_valid   (mreq_valid),
+      .mreq_ready   (mreq_ready),
+      .mreq_write   (mreq_write),
+      .mreq_size    (mreq_size),
+      .mreq_addr    (mreq_addr),
+      .mreq_tag     (mreq_tag),
+      .mreq_wdata   (mreq_wdata),
+      .mrsp_valid   (mrsp_valid),
+      .mrsp_tag     (mrsp_tag),
+      .mrsp_data    (mrsp_data),
+      .mrsp_error   (mrsp_error)
   );
 
   // --------------------------------------------------------------------------
@@ -424,12 +525,147 @@ module rdq_top (
   wire [RDQ_COEF_W-1:0] aln_spec_pay_e4;
   wire [RDQ_FLAG_W-1:0] aln_spec_flags_e4;
 
+  // --------------------------------------------------------------------------
+  // Engines
+  // --------------------------------------------------------------------------
+  rdq_bmul u_bmul (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .iss_valid_e2      (iss_valid_e2),
+      .iss_opcode_e2     (iss_opcode_e2),
+      .iss_format_e2     (iss_format_e2),
+      .iss_rm_e2         (iss_rm_e2),
+      .iss_host_e2       (iss_host_e2),
+      .unp0_sign_e2      (unp0_sign_e2),
+      .unp0_class_e2     (unp0_class_e2),
+      .unp0_coef_e2      (unp0_coef_e2),
+      .unp0_exp_e2       (unp0_exp_e2),
+      .unp0_lzc_e2       (unp0_lzc_e2),
+      .unp0_nsig_e2      (unp0_nsig_e2),
+      .unp0_nexp_e2      (unp0_nexp_e2),
+      .unp1_sign_e2      (unp1_sign_e2),
+      .unp1_class_e2     (unp1_class_e2),
+      .unp1_coef_e2      (unp1_coef_e2),
+      .unp1_exp_e2       (unp1_exp_e2),
+      .unp1_lzc_e2       (unp1_lzc_e2),
+      .unp1_nsig_e2      (unp1_nsig_e2),
+      .unp1_nexp_e2      (unp1_nexp_e2),
+      .unp2_sign_e2      (unp2_sign_e2),
+      .unp2_class_e2     (unp2_class_e2),
+      .unp2_coef_e2      (unp2_coef_e2),
+      .unp2_exp_e2       (unp2_exp_e2),
+      .unp2_lzc_e2       (unp2_lzc_e2),
+      .unp2_nsig_e2      (unp2_nsig_e2),
+      .unp2_nexp_e2      (unp2_nexp_e2),
+      .iss_flush         (iss_flush),
+      .bmul_valid_e4     (bmul_valid_e4),
+      .bmul_sum_e4       (bmul_sum_e4),
+      .bmul_carry_e4     (bmul_carry_e4),
+      .bmul_cin_e4       (bmul_cin_e4),
+      .bmul_sticky_e4    (bmul_sticky_e4),
+      .bmul_sign_e4      (bmul_sign_e4),
+      .bmul_exp_e4       (bmul_exp_e4),
+      .bmul_pref_e4      (bmul_pref_e4),
+      .bmul_spec_e4      (bmul_spec_e4),
+      .bmul_spec_class_e4(bmul_spec_class_e4),
+      .bmul_spec_sign_e4 (bmul_spec_sign_e4),
+      .bmul_spec_pay_e4  (bmul_spec_pay_e4),
+      .bmul_spec_flags_e4(bmul_spec_flags_e4)
+  );
+
+  rdq_dmul u_dmul (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .iss_valid_e2      (iss_valid_e2),
+      .iss_opcode_e2     (iss_opcode_e2),
+      .iss_format_e2     (iss_format_e2),
+      .iss_rm_e2         (iss_rm_e2),
+      .iss_host_e2       (iss_host_e2),
+      .unp0_sign_e2      (unp0_sign_e2),
+      .unp0_class_e2     (unp0_class_e2),
+      .unp0_coef_e2      (unp0_coef_e2),
+      .unp0_exp_e2       (unp0_exp_e2),
+      .unp0_lzc_e2       (unp0_lzc_e2),
+      .unp0_nsig_e2      (unp0_nsig_e2),
+      .unp0_nexp_e2      (unp0_nexp_e2),
+      .unp1_sign_e2      (unp1_sign_e2),
+      .unp1_class_e2     (unp1_class_e2),
+      .unp1_coef_e2      (unp1_coef_e2),
+      .unp1_exp_e2       (unp1_exp_e2),
+      .unp1_lzc_e2       (unp1_lzc_e2),
+      .unp1_nsig_e2      (unp1_nsig_e2),
+      .unp1_nexp_e2      (unp1_nexp_e2),
+      .unp2_sign_e2      (unp2_sign_e2),
+      .unp2_class_e2     (unp2_class_e2),
+      .unp2_coef_e2      (unp2_coef_e2),
+      .unp2_exp_e2       (unp2_exp_e2),
+      .unp2_lzc_e2       (unp2_lzc_e2),
+      .unp2_nsig_e2      (unp2_nsig_e2),
+      .unp2_nexp_e2      (unp2_nexp_e2),
+      .iss_flush         (iss_flush),
+      .dmul_valid_e4     (dmul_valid_e4),
+      .dmul_sum_e4       (dmul_sum_e4),
+      .dmul_carry_e4     (dmul_carry_e4),
+      .dmul_cin_e4       (dmul_cin_e4),
+      .dmul_sticky_e4    (dmul_sticky_e4),
+      .dmul_sign_e4      (dmul_sign_e4),
+      .dmul_exp_e4       (dmul_exp_e4),
+      .dmul_pref_e4      (dmul_pref_e4),
+      .dmul_spec_e4      (dmul_spec_e4),
+      .dmul_spec_class_e4(dmul_spec_class_e4),
+      .dmul_spec_sign_e4 (dmul_spec_sign_e4),
+      .dmul_spec_pay_e4  (dmul_spec_pay_e4),
+      .dmul_spec_flags_e4(dmul_spec_flags_e4)
+  );
+
+  rdq_div u_div (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .iss_valid_e2     (iss_valid_e2),
+      .iss_opcode_e2    (iss_opcode_e2),
+      .iss_format_e2    (iss_format_e2),
+      .iss_rm_e2        (iss_rm_e2),
+      .iss_host_e2      (iss_host_e2),
+      .unp0_sign_e2     (unp0_sign_e2),
+      .unp0_class_e2    (unp0_class_e2),
+      .unp0_coef_e2     (unp0_coef_e2),
+      .unp0_exp_e2      (unp0_exp_e2),
+      .unp0_lzc_e2      (unp0_lzc_e2),
+      .unp0_nsig_e2     (unp0_nsig_e2),
+      .unp0_nexp_e2     (unp0_nexp_e2),
+      .unp1_sign_e2     (unp1_sign_e2),
+      .unp1_class_e2    (unp1_class_e2),
+      .unp1_coef_e2     (unp1_coef_e2),
+      .unp1_exp_e2      (unp1_exp_e2),
+      .unp1_lzc_e2      (unp1_lzc_e2),
+      .unp1_nsig_e2     (unp1_nsig_e2),
+      .unp1_nexp_e2     (unp1_nexp_e2),
+      .cr_enables       (iss_trap_enables),
+      .iss_div_cancel   (iss_div_cancel),
+      .div_ec_valid     (div_ec_valid),
+      .div_ec_ok        (div_ec_ok),
+      .div_valid_e4     (div_valid_e4),
+      .div_sum_e4       (div_sum_e4),
+      .div_carry_e4     (div_carry_e4),
+      .div_cin_e4       (div_cin_e4),
+      .div_sticky_e4    (div_sticky_e4),
+      .div_sign_e4      (div_sign_e4),
+      .div_exp_e4       (div_exp_e4),
+      .div_pref_e4      (div_pref_e4),
+      .div_spec_e4      (div_spec_e4),
+      .div_spec_class_e4(div_spec_class_e4),
+      .div_spec_sign_e4 (div_spec_sign_e4),
+      .div_spec_pay_e4  (div_spec_pay_e4),
+      .div_spec_flags_e4(div_spec_flags_e4)
+  );
+
   rdq_aln u_aln (
       .clk              (clk),
       .rst_n            (rst_sync_n),
       .iss_valid_e2     (iss_valid_e2),
       .iss_opcode_e2    (iss_opcode_e2),
       .iss_format_e2    (iss_format_e2),
+      .iss_host_e2      (iss_host_e2),
       .iss_valid_e3     (iss_valid_e3),
       .op0_sign_e2      (unp0_sign_e2),
       .op0_class_e2     (unp0_class_e2),
@@ -488,6 +724,7 @@ module rdq_top (
       .clk              (clk),
       .rst_n            (rst_sync_n),
       .iss_valid_e4     (iss_valid_e4),
+      .iss_opcode_e4    (iss_opcode_e4),
       .iss_format_e4    (iss_format_e4),
       .iss_rm_e4        (iss_rm_e4),
       .aln_x_e4         (aln_x_e4),
@@ -554,8 +791,10 @@ module rdq_top (
   rdq_rnd u_rnd (
       .clk              (clk),
       .rst_n            (rst_sync_n),
+      .iss_opcode_e6    (iss_opcode_e6),
       .iss_format_e6    (iss_format_e6),
       .iss_rm_e6        (iss_rm_e6),
+      .iss_opcode_e7    (iss_opcode_e7),
       .iss_format_e7    (iss_format_e7),
       .iss_rm_e7        (iss_rm_e7),
       .add_h0_e6        (add_h0_e6),

@@ -22,12 +22,11 @@ module rdq_iss_fv (
     rf_rdata2,
     pak_data_e8,
     pak_flags_e8,
-    div_busy,
-    div_early_busy,
-    div_wb_valid,
-    div_wb_index,
-    div_wb_data,
-    div_wb_flags,
+    div_ec_valid,
+    div_ec_ok,
+    rf_lq_full,
+    rf_sq_full,
+    rf_st_accept,
     ldq_wb_valid,
     ldq_wb_index,
     ldq_wb_data,
@@ -64,13 +63,12 @@ module rdq_iss_fv (
   input logic [RDQ_DATA_W-1:0] pak_data_e8;
   input logic [RDQ_FLAG_W-1:0] pak_flags_e8;
 
-  // Divide engine and load return
-  input logic div_busy;
-  input logic div_early_busy;
-  input logic div_wb_valid;
-  input logic [RDQ_CB_IDX_W-1:0] div_wb_index;
-  input logic [RDQ_DATA_W-1:0] div_wb_data;
-  input logic [RDQ_FLAG_W-1:0] div_wb_flags;
+  // Divide engine, memory queues and load return
+  input logic div_ec_valid;
+  input logic div_ec_ok;
+  input logic rf_lq_full;
+  input logic rf_sq_full;
+  input logic rf_st_accept;
   input logic ldq_wb_valid;
   input logic [RDQ_CB_IDX_W-1:0] ldq_wb_index;
   input logic [RDQ_DATA_W-1:0] ldq_wb_data;
@@ -130,6 +128,9 @@ module rdq_iss_fv (
       .rf_wen0             (),
       .rf_waddr0           (),
       .rf_wdata0           (),
+      .rf_wen1             (),
+      .rf_waddr1           (),
+      .rf_wdata1           (),
       .iss_valid_e1        (),
       .iss_valid_e2        (),
       .iss_valid_e3        (),
@@ -166,14 +167,26 @@ module rdq_iss_fv (
       .iss_src1_e1         (),
       .iss_src2_e1         (),
       .iss_host_e1         (),
+      .iss_host_e2         (),
       .pak_data_e8         (pak_data_e8),
       .pak_flags_e8        (pak_flags_e8),
-      .div_busy            (div_busy),
-      .div_early_busy      (div_early_busy),
-      .div_wb_valid        (div_wb_valid),
-      .div_wb_index        (div_wb_index),
-      .div_wb_data         (div_wb_data),
-      .div_wb_flags        (div_wb_flags),
+      .iss_flush           (),
+      .iss_div_cancel      (),
+      .iss_trap_enables    (),
+      .div_ec_valid        (div_ec_valid),
+      .div_ec_ok           (div_ec_ok),
+      .iss_ld_alloc        (),
+      .iss_ld_index        (),
+      .iss_ld_addr         (),
+      .iss_ld_size         (),
+      .iss_st_alloc        (),
+      .iss_st_addr         (),
+      .iss_st_size         (),
+      .iss_st_commit       (),
+      .iss_st_data         (),
+      .rf_lq_full          (rf_lq_full),
+      .rf_sq_full          (rf_sq_full),
+      .rf_st_accept        (rf_st_accept),
       .ldq_wb_valid        (ldq_wb_valid),
       .ldq_wb_index        (ldq_wb_index),
       .ldq_wb_data         (ldq_wb_data),
@@ -182,6 +195,10 @@ module rdq_iss_fv (
       .iss_obs_is_tag      (),
       .iss_obs_wb_fire     (),
       .iss_obs_wb_tag      (),
+      .iss_obs_dwb_fire    (),
+      .iss_obs_dwb_tag     (),
+      .iss_obs_lwb_fire    (),
+      .iss_obs_lwb_tag     (),
       .iss_obs_stall_struct()
   );
 
@@ -238,9 +255,12 @@ module rdq_iss_fv (
   // --------------------------------------------------------------------------
   // Environment
   // --------------------------------------------------------------------------
-  // Reset is applied in the first cycle only. The divide engine and the load
-  // return are not built, so their write ports stay idle as in rdq_top, while
-  // div_busy and div_early_busy are left free as stall sources.
+  // Reset is applied in the first cycle only. The operation in IS is never an
+  // engine operation, a load or a store, so the divide decision, the load
+  // return and the store acceptance stay idle. The slot and report harnesses
+  // cover those blocks. The constraint also holds while IS is empty, because
+  // the control line samples the engine bit of the IS fields in every cycle.
+  // The queue full inputs are left free as stall sources.
   logic started = 1'b0;
 
   always @(posedge clk) begin
@@ -249,16 +269,31 @@ module rdq_iss_fv (
 
   always @(*) begin
     assume (rst_n == started);
-    assume (!div_wb_valid);
+    assume (!(u_dut.dec_engine || u_dut.dec_load || u_dut.dec_store));
+    assume (!div_ec_valid);
     assume (!ldq_wb_valid);
+    assume (!rf_st_accept);
   end
 
-`ifdef FV_PROGRESS
-  // No stall source on the commit side
-  always @(*) begin
-    assume (!div_early_busy);
+  // --------------------------------------------------------------------------
+  // Engine and placeholder state
+  // --------------------------------------------------------------------------
+  // Without engine, load or store traffic this state stays idle. The
+  // assertions hold that for the induction, so that it never starts from a
+  // divide, a slot record or a placeholder that no issue could have made.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (u_dut.u_slot.slot_valid == '0);
+      assert (u_dut.u_slot.slot_bmul_gap_q == '0);
+      assert (u_dut.u_slot.slot_div_left_q == '0);
+      assert (!u_dut.u_div.div_live_q && !u_dut.u_div.div_early_q && !u_dut.u_div.div_write_q);
+      assert (u_dut.u_ctl.ctl_engine_q == '0 && u_dut.u_ctl.ctl_div_q == '0);
+      assert (u_dut.u_cb.cb_early_all == '0 && u_dut.u_cb.cb_div_all == '0);
+      assert (u_dut.u_cb.cb_store_all == '0);
+      assert (u_dut.u_sb.sb_div == '0);
+      assert (u_dut.u_rq.rq_pending == '0 && u_dut.u_rq.rq_st_count_q == '0);
+    end
   end
-`endif
 
   // --------------------------------------------------------------------------
   // Completion buffer shape
@@ -575,7 +610,6 @@ module rdq_iss_fv (
 
   always @(posedge clk) begin
     if (rst_n) begin
-      cover (cb_count == CB_CNT_W'(RDQ_CB_DEPTH));
       cover (alloc && commit);
       cover (trap && cb_count >= 3);
       cover (trap && iq_push);

@@ -29,10 +29,42 @@ module rdq_iss_chk (
     cb_dst,
     sb_pending,
     sb_producers,
-    slot_arrival,
+    slot_inject,
     slot_pipe_busy,
     pipe_issue,
-    valid_e4
+    valid_e3,
+    engine_issue,
+    engine_k,
+    bmul_issue,
+    div_issue,
+    div_finish,
+    div_early,
+    engine_e4,
+    index_e4,
+    rq_full,
+    rq_fill,
+    rq_fill_index,
+    rq_store_fill,
+    rq_store_push,
+    rq_push_index,
+    rq_pending,
+    rq_store_waiting,
+    ld_alloc,
+    ld_addr,
+    ld_size,
+    st_alloc,
+    st_addr,
+    st_size,
+    st_commit,
+    lq_full,
+    sq_full,
+    pipe_alloc,
+    sb_div,
+    cb_div,
+    div_ec_valid,
+    div_ec_ok,
+    engine_div_e4,
+    rq_fill_flags
 );
 
   `include "rdq_defs.vh"
@@ -41,6 +73,10 @@ module rdq_iss_chk (
   localparam integer CHK_IQ_CNT_W = 2;
   localparam integer CHK_RQ_CNT_W = RDQ_RQ_IDX_W + 1;
   localparam integer CHK_CB_CNT_W = RDQ_CB_IDX_W + 1;
+  localparam integer CHK_K_W = 6;
+  localparam integer CHK_CYCLE_W = 32;
+  localparam integer CHK_E4_TO_E8 = 4;
+  localparam integer CHK_FLAGS_LO = RDQ_HOST_W + RDQ_CAUSE_W + 1;
 
   input logic clk;
   input logic rst_n;
@@ -77,11 +113,51 @@ module rdq_iss_chk (
   input logic [RDQ_NREG-1:0] sb_pending;
   input logic [RDQ_NREG*RDQ_CB_IDX_W-1:0] sb_producers;
 
-  // E4 slot
-  input logic slot_arrival;
+  // E4 slot and engines
+  input logic slot_inject;
   input logic slot_pipe_busy;
   input logic pipe_issue;
-  input logic valid_e4;
+  input logic valid_e3;
+  input logic engine_issue;
+  input logic [CHK_K_W-1:0] engine_k;
+  input logic bmul_issue;
+  input logic div_issue;
+  input logic div_finish;
+  input logic div_early;
+  input logic engine_e4;
+  input logic [RDQ_CB_IDX_W-1:0] index_e4;
+
+  // Report placeholders
+  input logic rq_full;
+  input logic rq_fill;
+  input logic [RDQ_RQ_IDX_W-1:0] rq_fill_index;
+  input logic rq_store_fill;
+  input logic rq_store_push;
+  input logic [RDQ_RQ_IDX_W-1:0] rq_push_index;
+  input logic [RDQ_RQ_DEPTH-1:0] rq_pending;
+  input logic rq_store_waiting;
+
+  // Memory queues
+  input logic ld_alloc;
+  input logic [RDQ_ADDR_W-1:0] ld_addr;
+  input logic [RDQ_MSIZE_W-1:0] ld_size;
+  input logic st_alloc;
+  input logic [RDQ_ADDR_W-1:0] st_addr;
+  input logic [RDQ_MSIZE_W-1:0] st_size;
+  input logic st_commit;
+  input logic lq_full;
+  input logic sq_full;
+
+  // Entries that finish in the pipeline, and registers owned by the divide
+  input logic pipe_alloc;
+  input logic [RDQ_NREG-1:0] sb_div;
+
+  // Divide entries and the early-commit decision
+  input logic [RDQ_CB_DEPTH-1:0] cb_div;
+  input logic div_ec_valid;
+  input logic div_ec_ok;
+  input logic engine_div_e4;
+  input logic [RDQ_FLAG_W-1:0] rq_fill_flags;
 
   // --------------------------------------------------------------------------
   // Port handshakes
@@ -137,9 +213,86 @@ module rdq_iss_chk (
   a_cb_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) !cb_alloc || !cb_valid[cb_tail]);
 
+  // An undone entry commits only as the early commit of the divide in
+  // flight, at the head, after a decision that allowed it, with report queue
+  // space and outside the cycle its result leaves E8.
+  logic                    chk_div_live;
+  logic                    chk_div_ok;
+  logic                    chk_div_early;
+  logic [RDQ_CB_IDX_W-1:0] chk_div_index;
+
+  wire chk_early_allowed = chk_div_live && chk_div_ok && !chk_div_early &&
+      chk_div_index == cb_head && cb_valid[cb_head] && !cb_done[cb_head] && cb_div[cb_head] &&
+      !div_finish && !rq_full && !trap_take;
+  wire chk_early_commit = cb_commit && !cb_done[cb_head];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chk_div_live  <= 1'b0;
+      chk_div_ok    <= 1'b0;
+      chk_div_early <= 1'b0;
+    end else if (div_issue) begin
+      chk_div_live  <= 1'b1;
+      chk_div_ok    <= 1'b0;
+      chk_div_early <= 1'b0;
+      chk_div_index <= cb_tail;
+    end else if (div_finish || (trap_take && !chk_div_early)) begin
+      chk_div_live  <= 1'b0;
+      chk_div_ok    <= 1'b0;
+      chk_div_early <= 1'b0;
+    end else begin
+      if (div_ec_valid && chk_div_live) begin
+        chk_div_ok <= div_ec_ok;
+      end
+      if (chk_early_commit) begin
+        chk_div_early <= 1'b1;
+      end
+    end
+  end
+
   a_cb_commit_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !cb_commit || (cb_valid[cb_head] && cb_done[cb_head]));
+      !cb_commit || (cb_valid[cb_head] && (cb_done[cb_head] || chk_early_allowed)));
+
+  a_div_early_state :
+  assert property (@(posedge clk) disable iff (!rst_n) div_early == chk_div_early);
+
+  // The result of an early-committed divide goes to register port 1 and its
+  // placeholder, never to the freed entry.
+  a_div_early_no_entry_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(cb_pipe_wb && div_finish && chk_div_early));
+
+  a_div_fill_early :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_fill == (div_finish && chk_div_early));
+
+  // Destination of the early-committed divide, and whether a younger commit
+  // has written it since
+  logic [RDQ_REG_W-1:0] chk_div_dst;
+  logic                 chk_div_overwritten;
+
+  always @(posedge clk) begin
+    if (chk_early_commit) begin
+      chk_div_dst         <= cb_dst[cb_head*RDQ_REG_W+:RDQ_REG_W];
+      chk_div_overwritten <= 1'b0;
+    end else if (rdq_iss.rf_wen0 && rdq_iss.rf_waddr0 == chk_div_dst) begin
+      chk_div_overwritten <= 1'b1;
+    end
+  end
+
+  a_div_port1_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rdq_iss.rf_wen1 == (div_finish && chk_div_early && !chk_div_overwritten));
+
+  a_div_port1_reg :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rdq_iss.rf_wen1 || rdq_iss.rf_waddr1 == chk_div_dst);
+
+  // A register that the divide will still write stays pending, also after a
+  // trap has discarded a younger writer of it.
+  a_div_dst_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(chk_div_early && !chk_div_overwritten) || sb_pending[chk_div_dst]);
 
   a_cb_write_once :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -178,10 +331,12 @@ module rdq_iss_chk (
     for (reg_index = 0; reg_index < RDQ_NREG; reg_index++) begin : gen_reg
       wire [RDQ_CB_IDX_W-1:0] producer = sb_producers[reg_index*RDQ_CB_IDX_W+:RDQ_CB_IDX_W];
 
-      // A pending register names a valid entry that writes it.
+      // A pending register names a valid entry that writes it, unless it
+      // waits for an early-committed divide.
       a_sb_producer :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !sb_pending[reg_index] || (cb_valid[producer] && cb_write_reg[producer] &&
+          !sb_pending[reg_index] || sb_div[reg_index] ||
+          (cb_valid[producer] && cb_write_reg[producer] &&
           cb_dst[producer*RDQ_REG_W+:RDQ_REG_W] == reg_index));
     end
   endgenerate
@@ -189,11 +344,138 @@ module rdq_iss_chk (
   // --------------------------------------------------------------------------
   // E4 slot
   // --------------------------------------------------------------------------
+  // An engine result is loaded into E4 only when E3 holds nothing.
   a_e4_single :
-  assert property (@(posedge clk) disable iff (!rst_n) !(slot_arrival && valid_e4));
+  assert property (@(posedge clk) disable iff (!rst_n) !(slot_inject && valid_e3));
 
   a_e4_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) !(pipe_issue && slot_pipe_busy));
+
+  // Arrival in the reserved cycle, k cycles after IS
+  logic [CHK_CYCLE_W-1:0] chk_cycle;
+  logic [CHK_CYCLE_W-1:0] chk_arrive    [RDQ_CB_DEPTH];
+  logic [CHK_CYCLE_W-1:0] chk_bmul_last;
+  logic                   chk_bmul_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chk_cycle     <= '0;
+      chk_bmul_seen <= 1'b0;
+    end else begin
+      chk_cycle <= chk_cycle + 1'b1;
+      if (engine_issue) begin
+        chk_arrive[cb_tail] <= chk_cycle + CHK_CYCLE_W'(engine_k);
+      end
+      if (bmul_issue) begin
+        chk_bmul_last <= chk_cycle;
+        chk_bmul_seen <= 1'b1;
+      end
+    end
+  end
+
+  // The entry of an early-committed divide can be reused while it runs, so
+  // the divide keeps its own arrival cycle.
+  logic [CHK_CYCLE_W-1:0] chk_div_arrive;
+
+  always @(posedge clk) begin
+    if (div_issue) begin
+      chk_div_arrive <= chk_cycle + CHK_CYCLE_W'(engine_k);
+    end
+  end
+
+  a_engine_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !engine_e4 || engine_div_e4 || chk_arrive[index_e4] == chk_cycle);
+
+  // A divide that is not cancelled arrives in E4 and leaves E8 on time, also
+  // behind a trap once it has committed early.
+  a_div_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(engine_e4 && engine_div_e4) || (chk_div_live && chk_div_arrive == chk_cycle));
+
+  a_div_finish_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      div_finish == (chk_div_live && chk_cycle == chk_div_arrive + CHK_E4_TO_E8));
+
+  a_bmul_interval :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !bmul_issue || !chk_bmul_seen || chk_cycle - chk_bmul_last >= $unsigned(RDQ_II_BMUL));
+
+  // A reservation never takes a record that still counts toward E4.
+  a_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !engine_issue || (rdq_iss.u_slot.slot_load & rdq_iss.u_slot.slot_counting) == '0);
+
+  // One divide at a time. A new one may issue in the cycle the previous one
+  // leaves E8.
+  a_div_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !div_issue || !rdq_iss.u_div.div_live_q || div_finish);
+
+  a_div_early_live :
+  assert property (@(posedge clk) disable iff (!rst_n) !div_early || rdq_iss.u_div.div_live_q);
+
+  // --------------------------------------------------------------------------
+  // Report placeholders
+  // --------------------------------------------------------------------------
+  logic [RDQ_RQ_IDX_W-1:0] chk_store_reports[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chk_store_reports.delete();
+    end else begin
+      if (rq_store_fill && chk_store_reports.size() != 0) begin
+        void'(chk_store_reports.pop_front());
+      end
+      if (rq_store_push) begin
+        chk_store_reports.push_back(rq_push_index);
+      end
+    end
+  end
+
+  // Store placeholders complete oldest first, and the divide fills its own.
+  a_store_fill_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) !rq_store_fill || rq_store_waiting);
+
+  a_store_fill_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rq_store_fill || (chk_store_reports.size() != 0 &&
+      rq_pending[chk_store_reports[0]]));
+
+  // The placeholder of an early commit holds only the tag until it is filled.
+  a_early_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !chk_early_commit || rdq_iss.u_rq.rq_in[CHK_RETIRE_W-RDQ_TAG_W-1:0] == '0);
+
+  a_div_fill_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) !rq_fill || rq_pending[rq_fill_index]);
+
+  a_retire_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !retire_valid || !rq_pending[rdq_iss.u_rq.rq_head_q]);
+
+  a_store_commit_space :
+  assert property (@(posedge clk) disable iff (!rst_n) !(st_commit && rq_full));
+
+  // --------------------------------------------------------------------------
+  // Memory queues
+  // --------------------------------------------------------------------------
+  a_ld_alloc_space :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ld_alloc && lq_full));
+
+  a_st_alloc_space :
+  assert property (@(posedge clk) disable iff (!rst_n) !(st_alloc && sq_full));
+
+  a_mem_alloc_trap :
+  assert property (@(posedge clk) disable iff (!rst_n) !((ld_alloc || st_alloc) && trap_take));
+
+  a_ld_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ld_alloc || (ld_size != 2'd3 && (ld_addr & ((RDQ_ADDR_W'(4) << ld_size) - 1'b1)) == '0));
+
+  a_st_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !st_alloc || (st_size != 2'd3 && (st_addr & ((RDQ_ADDR_W'(4) << st_size) - 1'b1)) == '0));
 
   // ==========================================================================
   // Ordering, ownership and progress
@@ -208,7 +490,7 @@ module rdq_iss_chk (
 
   wire                    chk_rq_pop = retire_valid && retire_ready;
   wire                    chk_head_ready = cb_valid[cb_head] && cb_done[cb_head];
-  wire                    chk_early_busy = rdq_iss.div_early_busy;
+  wire                    chk_early_busy = rdq_iss.div_early;
   wire [   RDQ_TAG_W-1:0] chk_alloc_tag = rdq_iss.iq_tag;
   wire [   RDQ_TAG_W-1:0] chk_commit_tag = rdq_iss.cb_head_tag;
   wire [RDQ_CB_DEPTH-1:0] chk_head_onehot = rdq_iss.u_cb.cb_head_onehot_q;
@@ -232,6 +514,7 @@ module rdq_iss_chk (
   logic [   CHK_SEQ_W-1:0] chk_entry_seq        [RDQ_CB_DEPTH];
   logic [   RDQ_TAG_W-1:0] chk_entry_tag        [RDQ_CB_DEPTH];
   logic [   CHK_AGE_W-1:0] chk_entry_age        [RDQ_CB_DEPTH];
+  logic [RDQ_CB_DEPTH-1:0] chk_entry_pipe;
   logic [RDQ_CB_DEPTH-1:0] chk_discarded;
   logic                    chk_trap_q;
   logic                    chk_commit_q;
@@ -240,7 +523,8 @@ module rdq_iss_chk (
   logic [   RDQ_REG_W-1:0] chk_race_reg_q;
   logic [RDQ_CB_IDX_W-1:0] chk_race_index_q;
   logic [    CHK_IQ_W-1:0] chk_iq_model         [2];
-  logic [CHK_RETIRE_W-1:0] chk_reports          [$];
+  logic [CHK_RETIRE_W-1:0] chk_reports          [RDQ_RQ_DEPTH];
+  logic [RDQ_RQ_IDX_W-1:0] chk_report_order     [$];
   logic                    chk_report_any;
   logic [CHK_RETIRE_W-1:0] chk_report_head;
 
@@ -256,6 +540,7 @@ module rdq_iss_chk (
         chk_entry_seq[cb_tail] <= chk_alloc_seq;
         chk_entry_tag[cb_tail] <= chk_alloc_tag;
         chk_discarded[cb_tail] <= 1'b0;
+        chk_entry_pipe[cb_tail] <= pipe_alloc;
       end
       if (trap_take) begin
         chk_commit_seq <= chk_alloc_seq;
@@ -295,23 +580,33 @@ module rdq_iss_chk (
     end
   end
 
-  // Report queue
+  // Report queue. Reports are kept by their queue index, so that the flags
+  // of a divide placeholder can be filled in place.
   always @(posedge clk) begin
     if (!rst_n) begin
-      chk_reports.delete();
+      chk_report_order.delete();
     end else begin
-      if (chk_rq_pop && chk_reports.size() != 0) begin
-        void'(chk_reports.pop_front());
+      if (chk_rq_pop && chk_report_order.size() != 0) begin
+        void'(chk_report_order.pop_front());
       end
       if (rq_push) begin
-        chk_reports.push_back(chk_rq_in);
+        chk_report_order.push_back(chk_rq_tail);
       end
     end
   end
 
+  always @(posedge clk) begin
+    if (rq_push) begin
+      chk_reports[chk_rq_tail] <= chk_rq_in;
+    end
+    if (rq_fill) begin
+      chk_reports[rq_fill_index][CHK_FLAGS_LO+:RDQ_FLAG_W] <= rq_fill_flags;
+    end
+  end
+
   always_comb begin
-    chk_report_any  = chk_reports.size() != 0;
-    chk_report_head = chk_report_any ? chk_reports[0] : '0;
+    chk_report_any  = chk_report_order.size() != 0;
+    chk_report_head = chk_report_any ? chk_reports[chk_report_order[0]] : '0;
   end
 
   // --------------------------------------------------------------------------
@@ -372,11 +667,10 @@ module rdq_iss_chk (
       assert property (@(posedge clk) disable iff (!rst_n)
           !writer || producer == RDQ_CB_IDX_W'(owner) || place < producer_place);
 
-      // Holds only while the divide and load write ports stay idle, so that
-      // every entry is done at allocation or by the pipeline.
+      // Entries of pipeline operations are done at allocation or by E8.
       a_cb_pipe_done :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !cb_valid[owner] || cb_done[owner] ||
+          !cb_valid[owner] || cb_done[owner] || !chk_entry_pipe[owner] ||
           chk_entry_age[owner] < CHK_AGE_W'(RDQ_LAT_PIPE));
     end
   endgenerate

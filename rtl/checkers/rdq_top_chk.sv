@@ -9,7 +9,9 @@ module rdq_top_chk (
     mreq_ready,
     mreq_fields,
     mul_valid_e4,
-    iss_valid_e4
+    iss_valid_e4,
+    iss_engine_e4,
+    engine_valids
 );
 
   `include "rdq_defs.vh"
@@ -23,6 +25,8 @@ module rdq_top_chk (
   input logic [CHK_MREQ_W-1:0] mreq_fields;
   input logic mul_valid_e4;
   input logic iss_valid_e4;
+  input logic iss_engine_e4;
+  input logic [2:0] engine_valids;
 
   // --------------------------------------------------------------------------
   // Memory request
@@ -42,7 +46,15 @@ module rdq_top_chk (
   // --------------------------------------------------------------------------
   // E4
   // --------------------------------------------------------------------------
+  // An engine result takes E4 exactly in the cycle that issue reserved for
+  // it, and never beside a pipeline operation or another engine result.
   a_e4_single :
-  assert property (@(posedge clk) disable iff (!rst_n) !(mul_valid_e4 && iss_valid_e4));
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(engine_valids) <= 1);
+
+  a_e4_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n) mul_valid_e4 == iss_engine_e4);
+
+  a_e4_control :
+  assert property (@(posedge clk) disable iff (!rst_n) !mul_valid_e4 || iss_valid_e4);
 
 endmodule

@@ -13,3 +13,8 @@ lint_off -rule UNUSEDPARAM -file "*" -match "*'RDQ_*'"
 // The stage bundles carry 16-bit exponents, and no packed format has more
 // than 15 exponent bits.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rdq_pak.v" -match "*rnd_exp_e8*"
+
+// Host operand in the divide engine
+// The engines share one start port list, and no divide reads the host
+// operand.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdq_div.v" -match "*iss_host_e2*"

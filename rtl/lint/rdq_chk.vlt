@@ -10,3 +10,8 @@
 // The checkers disable on the synchronized reset, which names rst_sync_q.
 lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_n'*"
 lint_off -rule SYNCASYNCNET -file "*rtl/rdq_rst_sync.v" -match "*rst_sync_q*"
+
+// Divider latency in a repetition
+// The binary divider's fixed latency is written as one repetition of about
+// 60 cycles, which is the property being checked.
+lint_off -rule TICKCOUNT -file "*rtl/checkers/rdq_bdiv_chk.sv"

@@ -1,0 +1,16 @@
+[options]
+mode cover
+depth 32
+timeout 600
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DFV_COVER -I. --top rdq_iss_slot_fv rdq_iss_slot_fv.sv rdq_iss_slot.v
+prep -top rdq_iss_slot_fv
+
+[files]
+dv/formal/rdq_iss_slot_fv.sv
+rtl/include/rdq_defs.vh
+rtl/rdq_iss_slot.v

@@ -1,0 +1,291 @@
+// ============================================================================
+// rdq_iss_slot_fv.sv : formal harness of the engine slot records
+// ============================================================================
+
+module rdq_iss_slot_fv (
+    clk,
+    rst_n,
+    reserve_req,
+    engine_sel,
+    k_sel,
+    flush,
+    keep_div,
+    opcode,
+    format,
+    rm,
+    pipe_req,
+    watch
+);
+
+  `include "rdq_defs.vh"
+
+  localparam integer K_W = 6;
+  localparam integer LEFT_W = 7;
+
+  input logic clk;
+  input logic rst_n;
+  input logic reserve_req;
+  input logic [1:0] engine_sel;
+  input logic [1:0] k_sel;
+  input logic flush;
+  input logic keep_div;
+  input logic [RDQ_OPC_W-1:0] opcode;
+  input logic [RDQ_FMT_W-1:0] format;
+  input logic [RDQ_RM_W-1:0] rm;
+  input logic pipe_req;
+  input logic watch;
+
+  // --------------------------------------------------------------------------
+  // Issue side, as in rdq_iss
+  // --------------------------------------------------------------------------
+  // Engine 1 is the binary multiplier, 2 the decimal multiplier and 3 the
+  // divide engine. Each takes only the offsets of its classes.
+  logic [K_W-1:0] k;
+
+  always @(*) begin
+    case (engine_sel)
+      2'd1: k = (k_sel == 2'd1) ? K_W'(RDQ_K_FMA) : K_W'(RDQ_K_BMUL);
+      2'd2: k = k_sel[0] ? K_W'(RDQ_K_DMUL34) : K_W'(RDQ_K_DMUL16);
+      2'd3: k = (k_sel == 2'd0) ? K_W'(RDQ_K_DDIV16) :
+          (k_sel == 2'd1) ? K_W'(RDQ_K_DDIV34) : K_W'(RDQ_K_BDIV);
+      default: k = K_W'(RDQ_K_BMUL);
+    endcase
+  end
+
+  logic pipe_busy;
+  logic engine_busy;
+  logic bmul_busy;
+  logic dmul_busy;
+  logic div_busy;
+  logic inject;
+  logic inject_div;
+  logic [RDQ_OPC_W-1:0] inject_opcode;
+  logic [RDQ_FMT_W-1:0] inject_format;
+  logic [RDQ_RM_W-1:0] inject_rm;
+  logic [RDQ_CB_IDX_W-1:0] inject_index;
+  logic [RDQ_CB_IDX_W-1:0] index;
+
+  wire bmul = engine_sel == 2'd1;
+  wire dmul = engine_sel == 2'd2;
+  wire div = engine_sel == 2'd3;
+  wire unit_busy = (bmul && bmul_busy) || (dmul && dmul_busy) || (div && div_busy);
+  wire reserve = reserve_req && engine_sel != 2'd0 && !engine_busy && !unit_busy && !flush;
+  wire pipe_issue = pipe_req && !reserve && !pipe_busy && !flush;
+
+  rdq_iss_slot u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .slot_flush        (flush),
+      .slot_keep_div     (keep_div),
+      .slot_reserve      (reserve),
+      .slot_bmul         (bmul),
+      .slot_dmul         (dmul),
+      .slot_div          (div),
+      .slot_k            (k),
+      .slot_opcode       (opcode),
+      .slot_format       (format),
+      .slot_rm           (rm),
+      .slot_index        (index),
+      .slot_pipe_busy    (pipe_busy),
+      .slot_engine_busy  (engine_busy),
+      .slot_bmul_busy    (bmul_busy),
+      .slot_dmul_busy    (dmul_busy),
+      .slot_div_busy     (div_busy),
+      .slot_inject       (inject),
+      .slot_inject_div   (inject_div),
+      .slot_inject_opcode(inject_opcode),
+      .slot_inject_format(inject_format),
+      .slot_inject_rm    (inject_rm),
+      .slot_inject_index (inject_index)
+  );
+
+  // --------------------------------------------------------------------------
+  // Environment
+  // --------------------------------------------------------------------------
+  logic started = 1'b0;
+
+  always @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  always @(*) begin
+    assume (rst_n == started);
+  end
+
+  // Buffer indices are handed out in order, as by the completion buffer.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      index <= '0;
+    end else if (reserve) begin
+      index <= index + 1'b1;
+    end
+  end
+
+  // Pipeline operations in E1 to E3, which a flush removes
+  logic [2:0] pipe_stage;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      pipe_stage <= '0;
+    end else begin
+      pipe_stage <= {pipe_stage[1:0], pipe_issue};
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Records
+  // --------------------------------------------------------------------------
+  wire [3:0] valid = {
+    u_dut.gen_record[3].valid_q,
+    u_dut.gen_record[2].valid_q,
+    u_dut.gen_record[1].valid_q,
+    u_dut.gen_record[0].valid_q
+  };
+  wire [3:0] live = {
+    u_dut.gen_record[3].live_q,
+    u_dut.gen_record[2].live_q,
+    u_dut.gen_record[1].live_q,
+    u_dut.gen_record[0].live_q
+  };
+  wire [4*K_W-1:0] count = {
+    u_dut.gen_record[3].count_q,
+    u_dut.gen_record[2].count_q,
+    u_dut.gen_record[1].count_q,
+    u_dut.gen_record[0].count_q
+  };
+  wire [4*RDQ_CB_IDX_W-1:0] record_index = {
+    u_dut.gen_record[3].index_q,
+    u_dut.gen_record[2].index_q,
+    u_dut.gen_record[1].index_q,
+    u_dut.gen_record[0].index_q
+  };
+  wire [4*RDQ_OPC_W-1:0] record_opcode = {
+    u_dut.gen_record[3].opcode_q,
+    u_dut.gen_record[2].opcode_q,
+    u_dut.gen_record[1].opcode_q,
+    u_dut.gen_record[0].opcode_q
+  };
+
+  // --------------------------------------------------------------------------
+  // Watched reservation
+  // --------------------------------------------------------------------------
+  logic                    watching;
+  logic                    watch_live;
+  logic [             1:0] watch_record;
+  logic [         K_W-1:0] watch_left;
+  logic [RDQ_CB_IDX_W-1:0] watch_index;
+  logic [   RDQ_OPC_W-1:0] watch_opcode;
+
+  wire                     watch_div = watch_record == 2'd3;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      watching <= 1'b0;
+    end else if (watching) begin
+      watch_left <= watch_left - 1'b1;
+      watching   <= watch_left != 0;
+      if (flush && !(watch_div && keep_div)) begin
+        watch_live <= 1'b0;
+      end
+    end else if (reserve && watch) begin
+      watching     <= 1'b1;
+      watch_live   <= 1'b1;
+      watch_record <= u_dut.slot_load[1] ? 2'd1 : u_dut.slot_load[2] ? 2'd2 :
+          u_dut.slot_load[3] ? 2'd3 : 2'd0;
+      watch_left   <= k - 1'b1;
+      watch_index  <= index;
+      watch_opcode <= opcode;
+    end
+  end
+
+  wire watch_due = watching && watch_live && watch_left == K_W'(1) &&
+      !(flush && !(watch_div && keep_div));
+
+  // --------------------------------------------------------------------------
+  // Properties
+  // --------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // One injection at a time, never beside a pipeline operation in E3
+      assert ((u_dut.slot_inject_hit & (u_dut.slot_inject_hit - 1'b1)) == '0);
+      assert (!(inject && pipe_stage[2] && !flush));
+
+      // The watched result enters E4 exactly k cycles after its IS cycle,
+      // with its own fields, and never at another time.
+      assert (!watch_due || (u_dut.slot_inject_hit[watch_record] &&
+          inject_index == watch_index && inject_opcode == watch_opcode &&
+          inject_div == watch_div));
+      assert (!(watching && u_dut.slot_inject_hit[watch_record]) || watch_due);
+
+      // A reservation never takes a record that still counts
+      assert ((u_dut.slot_load & u_dut.slot_counting) == '0);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Induction strengthening
+  // --------------------------------------------------------------------------
+  for (genvar first = 0; first < 4; first++) begin : gen_first
+    wire [K_W-1:0] first_count = count[first*K_W+:K_W];
+
+    always @(posedge clk) begin
+      if (rst_n) begin
+        assert (!live[first] || valid[first]);
+        assert (!valid[first] || first_count < K_W'(RDQ_K_MAX));
+        assert (!(valid[first] && pipe_stage[0] && first_count == K_W'(3)));
+        assert (!(valid[first] && pipe_stage[1] && first_count == K_W'(2)));
+        assert (!(valid[first] && pipe_stage[2] && first_count == K_W'(1)));
+      end
+    end
+
+    for (genvar second = first + 1; second < 4; second++) begin : gen_second
+      always @(posedge clk) begin
+        if (rst_n) begin
+          assert (!(valid[first] && valid[second]) ||
+              first_count != count[second*K_W+:K_W]);
+        end
+      end
+    end
+  end
+
+  wire [K_W-1:0] gap_near = u_dut.slot_bmul_gap_q + K_W'(RDQ_K_BMUL - RDQ_II_BMUL);
+  wire [K_W-1:0] gap_far = u_dut.slot_bmul_gap_q + K_W'(RDQ_K_FMA - RDQ_II_BMUL);
+  wire youngest_seen = (valid[0] && (count[0+:K_W] == gap_near || count[0+:K_W] == gap_far)) ||
+      (valid[1] && (count[K_W+:K_W] == gap_near || count[K_W+:K_W] == gap_far));
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // The youngest binary multiplier record is k - 7 cycles ahead of the
+      // spacing counter, and the older is within gap - 2 cycles of E4.
+      assert (u_dut.slot_bmul_gap_q == '0 || youngest_seen);
+      assert (u_dut.slot_bmul_gap_q != '0 ||
+          ((!valid[0] || count[0+:K_W] <= K_W'(5)) && (!valid[1] || count[K_W+:K_W] <= K_W'(5))));
+      // Two binary multiplier records: the older is within gap - 2 of E4
+      assert (!(valid[0] && valid[1]) || (((count[0+:K_W] < count[K_W+:K_W]) ?
+          count[0+:K_W] : count[K_W+:K_W]) + K_W'(2) <= u_dut.slot_bmul_gap_q));
+      assert (u_dut.slot_bmul_gap_q <= K_W'(RDQ_II_BMUL - 1));
+      assert (!valid[3] || u_dut.slot_div_left_q == LEFT_W'(count[3*K_W+:K_W]) + LEFT_W'(4));
+      assert (!watching || (valid[watch_record] &&
+          count[watch_record*K_W+:K_W] == watch_left &&
+          record_index[watch_record*RDQ_CB_IDX_W+:RDQ_CB_IDX_W] == watch_index &&
+          record_opcode[watch_record*RDQ_OPC_W+:RDQ_OPC_W] == watch_opcode &&
+          live[watch_record] == watch_live));
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Reachability
+  // --------------------------------------------------------------------------
+`ifdef FV_COVER
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cover (watch_due && watch_div && flush && keep_div);
+      cover (watch_due && !watch_div && valid[0] && valid[1]);
+      cover (watch_due && watch_record == 2'd2 && count[3*K_W+:K_W] != '0 && valid[3]);
+      cover (inject && pipe_stage[1]);
+      cover (watching && !watch_live && u_dut.slot_inject_hit == '0 && watch_left == K_W'(1));
+    end
+  end
+`endif
+
+endmodule

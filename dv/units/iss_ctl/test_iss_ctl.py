@@ -1,0 +1,165 @@
+# ============================================================================
+# test_iss_ctl.py : engine hand-back, flush and store data on the control line
+# ============================================================================
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
+
+from rdq_model import defs
+
+STAGES = 8
+E4 = 3
+MASK32 = (1 << 32) - 1
+MASK64 = (1 << 64) - 1
+MASK128 = (1 << 128) - 1
+STORE_MASK = {defs.FMT_D32: MASK32, defs.FMT_D64: MASK64, defs.FMT_B64: MASK64,
+              defs.FMT_D128: MASK128, defs.FMT_B128: MASK128}
+
+
+# ----------------------------------------------------------------------------
+# Bench
+# ----------------------------------------------------------------------------
+class Line:
+    def __init__(self, dut):
+        self.dut = dut
+
+    def idle(self):
+        dut = self.dut
+        for name in ("ctl_flush", "ctl_keep_div", "ctl_issue", "ctl_engine", "ctl_div",
+                     "ctl_opcode", "ctl_format", "ctl_rm", "ctl_index", "ctl_arith",
+                     "ctl_pass", "ctl_inject", "ctl_inject_div", "ctl_inject_opcode",
+                     "ctl_inject_format", "ctl_inject_rm", "ctl_inject_index",
+                     "ctl_src0_e1", "ctl_src1_e1", "ctl_host_e1"):
+            getattr(dut, name).value = 0
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        self.idle()
+        dut.rst_n.value = 0
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await RisingEdge(dut.clk)
+        await Timer(1, unit="ns")
+
+    async def step(self):
+        await RisingEdge(self.dut.clk)
+        await Timer(1, unit="ns")
+        self.idle()
+
+    def issue(self, opcode, fmt, index, engine=False, div=False, arith=False, passed=False,
+              rm=0):
+        dut = self.dut
+        dut.ctl_issue.value = 1
+        dut.ctl_opcode.value = opcode
+        dut.ctl_format.value = fmt
+        dut.ctl_rm.value = rm
+        dut.ctl_index.value = index
+        dut.ctl_engine.value = int(engine)
+        dut.ctl_div.value = int(div)
+        dut.ctl_arith.value = int(arith)
+        dut.ctl_pass.value = int(passed)
+
+    def inject(self, opcode, fmt, rm, index, div=False):
+        dut = self.dut
+        dut.ctl_inject.value = 1
+        dut.ctl_inject_div.value = int(div)
+        dut.ctl_inject_opcode.value = opcode
+        dut.ctl_inject_format.value = fmt
+        dut.ctl_inject_rm.value = rm
+        dut.ctl_inject_index.value = index
+
+    def valid(self):
+        return int(self.dut.ctl_valid_all.value)
+
+    def field(self, name, width, stage):
+        return (int(getattr(self.dut, name).value) >> (stage * width)) & ((1 << width) - 1)
+
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def test_engine_leaves_and_returns(dut):
+    """An engine operation is valid in E1 and E2 only, and its result comes
+    back into E4 from the injection with the injected fields."""
+    line = Line(dut)
+    await line.start()
+    line.issue(defs.OP_MUL, defs.FMT_B128, index=5, engine=True, arith=True, rm=2)
+    trace = []
+    for _ in range(6):
+        await line.step()
+        trace.append(line.valid())
+    assert trace == [0b1, 0b10, 0, 0, 0, 0], f"valid per cycle {trace}"
+
+    line.inject(defs.OP_MUL, defs.FMT_B128, 3, index=5)
+    await line.step()
+    seen = []
+    for stage in range(E4, STAGES):
+        assert line.valid() == 1 << stage, f"valid {line.valid():#b} for E{stage + 1}"
+        assert line.field("ctl_opcode_all", 6, stage) == defs.OP_MUL
+        assert line.field("ctl_format_all", 3, stage) == defs.FMT_B128
+        assert line.field("ctl_rm_all", 3, stage) == 3
+        seen.append(stage)
+        if stage == STAGES - 1:
+            assert int(dut.ctl_index_e8.value) == 5
+            assert int(dut.ctl_arith_e8.value) == 1
+            assert int(dut.ctl_pass_e8.value) == 0
+            assert int(dut.ctl_div_e8.value) == 0
+        await line.step()
+    assert seen == list(range(E4, STAGES))
+    assert line.valid() == 0
+
+
+@cocotb.test()
+async def test_flush_keeps_early_divide(dut):
+    """A flush drops every stage except those of a divide that committed
+    early, and never keeps a divide in E1 or E2."""
+    line = Line(dut)
+    await line.start()
+    for keep in (0, 1):
+        line.inject(defs.OP_DIV, defs.FMT_D64, 0, index=9, div=True)
+        await line.step()
+        line.issue(defs.OP_ADD, defs.FMT_D64, index=10, arith=True)
+        await line.step()
+        line.issue(defs.OP_DIV, defs.FMT_D64, index=11, engine=True, div=True, arith=True)
+        await line.step()
+        # E1 holds the new divide, E2 the add and E5 the injected divide
+        assert line.valid() == (1 << 0) | (1 << 1) | (1 << 5), f"{line.valid():#b}"
+        dut.ctl_flush.value = 1
+        dut.ctl_keep_div.value = keep
+        await line.step()
+        expected = (1 << 6) if keep else 0
+        assert line.valid() == expected, f"keep {keep}: valid {line.valid():#b}"
+        for _ in range(STAGES):
+            await line.step()
+        assert line.valid() == 0
+
+
+@cocotb.test()
+async def test_store_data(dut):
+    """A store carries its s0 value to E8 with the bytes above its access
+    size cleared, and the host data reaches E2 one cycle after E1."""
+    line = Line(dut)
+    await line.start()
+    rng = random.Random(7)
+    for fmt, mask in STORE_MASK.items():
+        value = rng.getrandbits(128)
+        host = rng.getrandbits(64)
+        line.issue(defs.OP_ST, fmt, index=2, passed=True)
+        await line.step()
+        dut.ctl_src0_e1.value = value
+        dut.ctl_src1_e1.value = rng.getrandbits(128)
+        dut.ctl_host_e1.value = host
+        await line.step()
+        assert int(dut.ctl_host_e2.value) == host
+        for _ in range(STAGES - 2):
+            await line.step()
+        await ReadOnly()
+        assert int(dut.ctl_pass_e8.value) == 1 and int(dut.ctl_arith_e8.value) == 0
+        data = int(dut.ctl_pass_data_e8.value)
+        assert data == value & mask, f"format {fmt}: {data:#x}, wanted {value & mask:#x}"
+        await line.step()

@@ -1,0 +1,6 @@
+# ============================================================================
+# unit.mk : sign operations through the issue unit's pass path
+# ============================================================================
+UNIT_TOP   := rdq_top
+UNIT_SRCS  := -f rtl/rdq_top.f -f rtl/rdq_chk.f
+UNIT_TESTS := test_iss_pass
