@@ -153,8 +153,9 @@ async def test_div_values(dut):
 @cocotb.test()
 async def test_div_early_commit(dut):
     """Traps off: a divide or square root of each kind followed by 60
-    independent pipeline operations. Issue never stalls, the divide meets
-    its latency and reports stay in order."""
+    independent pipeline operations. Issue stalls only in the one cycle in
+    which the divide's result is due in the pipeline (section 13.2), the
+    divide meets its latency and reports stay in order."""
     bench = await open_bench(dut, "test_div_early_commit", gap=0.0, ready=1.0)
     failures = []
     for label, fmt, a, b in KINDS:
@@ -162,8 +163,10 @@ async def test_div_early_commit(dut):
         program = [kind_op(label, fmt, 10, note=f"{label} early")] + followers(FOLLOWERS)
         span, _ = await accept_span(bench, program)
         bench.log.info(f"EARLY kind={label} accepted={len(program)} span={span}")
-        if span != len(program):
-            failures.append(f"{label}: {len(program)} operations took {span} cycles to accept")
+        # The divide's own pipeline slot costs one issue cycle.
+        if span != len(program) + 1:
+            failures.append(f"{label}: {len(program)} operations took {span} cycles to accept, "
+                            f"expected {len(program) + 1}")
     await bench.finish()
     assert not failures, "; ".join(failures)
 
@@ -275,7 +278,8 @@ ENABLE_CASES = [
 async def test_div_early_commit_enables(dut):
     """Each trap enable alone against operands that can and cannot raise
     it. Issue stalls behind the divide exactly when the early commit table
-    refuses it, and a divide that traps does so precisely."""
+    refuses it (beyond the one cycle of the divide's pipeline slot), and a
+    divide that traps does so precisely."""
     bench = await open_bench(dut, "test_div_early_commit_enables", gap=0.0, ready=1.0,
                              ack_delay=(0, 3))
     failures = []
@@ -287,7 +291,8 @@ async def test_div_early_commit_enables(dut):
         program = [first] + followers(40)
         span, _ = await accept_span(bench, program)
         trapped = bench.scoreboard.traps > traps_before
-        stalled = span > len(program)
+        # One cycle is the divide's own pipeline slot (section 13.2).
+        stalled = span > len(program) + 1
         bench.log.info(f"ENABLE {label} fmt={FORMAT_NAMES[fmt]} enable={enable:#x} "
                        f"refused={must_wait} stalled={stalled} trapped={trapped} span={span}")
         if trapped and not must_wait:

@@ -171,15 +171,21 @@ async def test_bmul_interval(dut):
 @cocotb.test()
 async def test_throughput_during_divide(dut):
     """Independent adds behind a divide of each kind with traps off are
-    accepted at one per cycle while the divide runs."""
+    accepted at one per cycle while the divide runs, but for the one cycle in
+    which the divide's result is due in the pipeline (section 13.2)."""
     bench = await open_bench(dut, "test_throughput_during_divide", gap=0.0, ready=1.0)
     setup = []
     for reg in range(4):
         setup += move_in(reg, binary_one(B128) if reg % 2 else decimal_finite(D128, 0, 7, 0))
+    divisors = {FMT.D64: (4, decimal_finite(D64, 0, 7, 0)), FMT.D128: (5, decimal_finite(D128, 0, 3, 0)),
+                FMT.B128: (6, binary_one(B128))}
+    for reg, value in divisors.values():
+        setup += move_in(reg, value)
     await bench.run(setup)
     failures = []
     for fmt in (FMT.D64, FMT.D128, FMT.B128):
-        program = [arith(OP.DIV, fmt, RM.RNE, 1, 1, 10)]
+        reg = divisors[fmt][0]
+        program = [arith(OP.DIV, fmt, RM.RNE, reg, reg, 10)]
         program += [arith(OP.ADD, FMT.D128, RM.RNE, 0, 2, 16 + index % 12) for index in range(60)]
         start = len(bench.accept_cycles)
         await bench.run(program)
@@ -187,7 +193,8 @@ async def test_throughput_during_divide(dut):
         rate = (len(cycles) - 1) / (cycles[-1] - cycles[0])
         bench.log.info(f"THROUGHPUT during_divide fmt={FORMAT_NAMES[fmt]} {rate:.2f} ops/cycle "
                        f"n={len(cycles)}")
-        if cycles[-1] - cycles[0] != len(cycles) - 1:
+        # The divide's own pipeline slot falls inside the 60 adds.
+        if cycles[-1] - cycles[0] != len(cycles):
             failures.append(f"{FORMAT_NAMES[fmt]}: {rate:.2f} ops/cycle")
     await bench.finish()
     assert not failures, "; ".join(failures)

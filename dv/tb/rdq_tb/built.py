@@ -10,6 +10,9 @@ from .encodings import ARITH_FORMATS, DECIMAL_FORMATS, FMT, LEGAL_FORMATS, OP
 BUILT = {
     OP.ADD: ARITH_FORMATS,
     OP.SUB: ARITH_FORMATS,
+    OP.NEG: ARITH_FORMATS,
+    OP.ABS: ARITH_FORMATS,
+    OP.CPSGN: ARITH_FORMATS,
 }
 
 # Classes that land with the units under construction
@@ -34,6 +37,13 @@ PIPELINE = {opcode: LEGAL_FORMATS[opcode] for opcode in (
     OP.SCALEB, OP.LOGB, OP.CLASS, OP.NEG, OP.ABS, OP.CPSGN, OP.CVTW, OP.CVTN)}
 PIPELINE.update({opcode: (FMT.B128,) for opcode in (
     OP.CVTSF, OP.CVTUF, OP.CVTFS, OP.CVTFU)})
+
+for table in (MULTIPLIER, MEMORY, PIPELINE):
+    for opcode, formats in table.items():
+        BUILT[opcode] = tuple(sorted(set(BUILT.get(opcode, ())) | set(formats)))
+
+# Narrowing is built from decimal128 alone.
+BUILT[OP.CVTN] = (FMT.D128,)
 
 ALL = {}
 for table in (BUILT, MULTIPLIER, DIVIDER, MEMORY, PIPELINE):

@@ -194,6 +194,8 @@ class LatencyMonitor:
         return lines
 
     def check_spread(self):
+        # A load waits for the L1, so the specification gives it no fixed
+        # latency and its spread is only reported.
         for label, (low, high, _) in self.figures.items():
-            if label != "discarded" and low != high:
+            if label not in ("discarded", "load") and low != high:
                 self.error(f"latency spread in class {label}: min {low} max {high}")

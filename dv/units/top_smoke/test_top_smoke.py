@@ -10,7 +10,7 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 # ----------------------------------------------------------------------------
 OP_ADD = 0x00
 OP_SUB = 0x01
-OP_MUL = 0x10
+OP_CVTN = 0x19
 OP_MVHL = 0x20
 OP_MVHH = 0x21
 OP_MVRL = 0x22
@@ -313,11 +313,12 @@ async def test_illegal_trap(dut):
 
 @cocotb.test()
 async def test_not_built_trap(dut):
-    """A legal opcode whose unit is not in the design traps ILL."""
+    """A legal operation that this build does not implement (narrowing from
+    binary128) traps ILL."""
     bench = await start(dut)
-    mul = await bench.issue(OP_MUL, fmt=FMT_D128, src0=1, src1=2, dst=3)
+    narrow = await bench.issue(OP_CVTN, fmt=FMT_B128, src0=1, dst=3)
     await bench.wait_reports(1)
-    rep = bench.report(mul)
+    rep = bench.report(narrow)
     assert rep["trap"] == 1 and rep["cause"] == CAUSE_ILL, rep
 
 
