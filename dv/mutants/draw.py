@@ -22,16 +22,27 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 # where it has one, else the top-level module that drives it hardest.
 UNITS = {
     "iss":  (("rdq_iss*.v",), 6, "top/test_top_ordering"),
-    "rf":   (("rdq_rf*.v",), 2, "units/rf/test_rf"),
+    "rf":   (("rdq_rf*.v",), 2, "units/rf/test_rf_random"),
     "unp":  (("rdq_unp*.v",), 2, "units/unp/test_unp"),
-    "aln":  (("rdq_aln*.v",), 3, "units/aln/test_aln"),
+    "aln":  (("rdq_aln*.v",), 3, "units/pipe/test_pipe"),
     "add":  (("rdq_add*.v", "rdq_pfx.v"), 3, "units/rnd/test_rnd"),
     "rnd":  (("rdq_rnd*.v",), 3, "units/rnd/test_rnd"),
-    "pak":  (("rdq_pak*.v",), 2, "units/pak/test_pak"),
-    "bmul": (("rdq_bmul*.v",), 3, "units/bmul/test_bmul"),
+    "pak":  (("rdq_pak*.v",), 2, "units/pipe/test_pipe"),
+    "bmul": (("rdq_bmul*.v",), 3, "units/bmul/test_bmul_fma"),
     "dmul": (("rdq_dmul*.v",), 2, "units/dmul/test_dmul"),
     "ddiv": (("rdq_ddiv*.v",), 2, "units/ddiv/test_ddiv"),
     "bdiv": (("rdq_bdiv*.v", "rdq_div.v", "rdq_div_*.v"), 2, "units/bdiv/test_bdiv"),
+}
+
+# Files whose faults another module exercises better than the unit default
+FILE_TESTS = {
+    "rdq_iss_div.v":   "top/test_top_div",
+    "rdq_iss_slot.v":  "top/test_top_mul",
+    "rdq_iss_dec.v":   "top/test_top_ops",
+    "rdq_bmul_arr.v":  "units/bmul/test_bmul_chain",
+    "rdq_bmul_csa.v":  "units/bmul/test_bmul_chain",
+    "rdq_bmul_cvt.v":  "units/bmul/test_bmul_cvt",
+    "rdq_div_ec.v":    "units/bdiv/test_div_ec",
 }
 
 # Units whose share has an odd count give their extra fault to control logic
@@ -79,9 +90,20 @@ def invert_condition(code):
     return code[:start] + "(!" + code[start:end + 1] + ")" + code[end + 1:]
 
 
+def balanced(text):
+    depth = 0
+    for char in text:
+        depth += {"(": 1, ")": -1}.get(char, 0)
+        if depth < 0:
+            return False
+    return depth == 0
+
+
 def swap_select(code):
     match = re.search(r"\?\s*([^?:;]+?)\s*:\s*([^?:;]+?)\s*;", code)
     if not match or match.group(1).strip() == match.group(2).strip():
+        return None
+    if not (balanced(match.group(1)) and balanced(match.group(2))):
         return None
     return (code[:match.start()] + "? " + match.group(2).strip() + " : " +
             match.group(1).strip() + ";" + code[match.end():])
@@ -271,7 +293,8 @@ def main():
             digest = hashlib.sha256(key.encode()).digest()[0]
             operator, new = faults[digest % len(faults)]
             added.append([f"M{next_id:02d}", unit, kind, str(path.relative_to(ROOT)),
-                          str(number), operator, old, new.strip(), test])
+                          str(number), operator, old, new.strip(),
+                          FILE_TESTS.get(path.name, test)])
             next_id += 1
 
     with TABLE.open("w") as handle:
