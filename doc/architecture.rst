@@ -43,8 +43,8 @@ Unit           Where                      Contents
 ``rdq_bmul``   after E1, into E4          binary128 multiply and FMA, decimal and integer
                                           coefficient conversion
 ``rdq_dmul``   after E1, into E4          decimal multiply
-``rdq_ddiv``   divide engine              decimal divide
-``rdq_bdiv``   divide engine              binary128 divide and square root
+``rdq_ddiv``   divide engine, into E4     decimal divide
+``rdq_bdiv``   divide engine, into E4     binary128 divide and square root
 ``rdq_top``    top                        unit wiring, reset synchronizer wrapper,
                                           observation nets
 =============  =========================  =================================================
@@ -144,14 +144,15 @@ destination's producer like any other reader. When an operation issues and
 another commits to the same register in one cycle, the issuing operation's
 pending state is kept.
 
-4  Multiplier slot reservation
-==============================
+4  Engine slot reservation
+==========================
 
-Both multipliers hand their results to E4 and share the rest of the
-pipeline. Each multiply class has one offset *k* from its IS cycle to its E4
-cycle, kept in ``rdq_defs.vh`` and used by the unit's cycle counter and by the
-issue reservation alike. The offsets are listed below. The latency of each
-class is *k* + 4.
+Both multipliers and the divide engine hand their results to E4 and share
+the rest of the pipeline, so every engine result is rounded, packed and
+written back by the same E4 to E8 logic as a sum. Each engine class has one
+offset *k* from its IS cycle to its E4 cycle, kept in ``rdq_defs.vh`` and used
+by the unit's cycle counter and by the issue reservation alike. The offsets
+are listed below. The latency of each class is *k* + 4.
 
 ===========  ==========================================  ===========
 Class        Cycles after IS                             *k*
@@ -161,19 +162,32 @@ FMA          E1, 7 iterations, 3 FMA cycles              12
 DCVT         E1, 7 iterations                            9
 DMUL16       E1, multiples, 16 iterations, window        20
 DMUL34       E1, multiples, 34 iterations, window        38
+DDIV16       E1, normalize, 18 iterations, 3 tail        24
+DDIV34       E1, normalize, 36 iterations, 5 tail        44
+BDIV         E1, 58 iterations, 2 tail                   62
 ===========  ==========================================  ===========
 
-A multiply issued in cycle *t* reserves E4 in cycle *t* + *k*. Issue then
-blocks a pipeline operation in cycle *t* + *k* - 4 and refuses a multiply
-whose E4 cycle is already reserved. The reservation table is a shift register
-of ``RDQ_K_MAX`` bits. A bound assertion checks that E4 never holds two
-operations.
+An engine operation issued in cycle *t* reserves E4 in cycle *t* + *k*. Issue
+then blocks a pipeline operation in cycle *t* + *k* - 4 and refuses an engine
+operation whose E4 cycle is already reserved. ``rdq_iss_slot`` keeps four
+records, two for ``rdq_bmul`` (whose FMA cycles overlap the next start), one
+for ``rdq_dmul`` and one for the divide engine. Each holds the opcode, format,
+rounding attribute and completion buffer index and counts down to its E4
+cycle, where ``rdq_iss`` puts them on the control line. A trap clears a
+record's live bit but lets it count on, so its slot and its engine stay taken
+until the cancelled result would have arrived. A bound assertion checks that
+E4 never holds two operations and that each engine result arrives in its
+reserved cycle.
+
+The divide engine used to have a tail and a completion buffer port of its
+own. Sending the quotient through E4 to E8 instead removes a second rounder
+and packer, and costs the pipeline one issue slot per divide.
 
 5  Completion buffer and retirement
 ===================================
 
-Entries are allocated in order at issue. Three result sources write entries:
-the pipeline at E8 (which carries both multipliers), the divide engine and
+Entries are allocated in order at issue. Two result sources write entries:
+the pipeline at E8, which carries both multipliers and the divide engine, and
 the load return path. Each has its own write port into the buffer.
 
 Commit takes one done entry per cycle from the head. It writes the register
@@ -207,29 +221,44 @@ exact rule is in section 13.3 of the interface specification.
 
 When an early-commit divide reaches the head undone, its entry is freed, its
 placeholder report is pushed, and scoreboard entries that named its buffer
-index now name the divide engine. Younger operations commit behind it. When it
-finishes it writes through register write port 1, unless a younger commit has
-already written that register, and ORs its flags into the sticky flags.
-``RDCR`` waits at the head until no early-committed divide is running.
+index now name the divide engine. Younger operations commit behind it. Its
+result still leaves E8 at the class latency, but it does not write the
+completion buffer, whose entry may already hold a younger operation. It
+writes through register write port 1, unless a younger commit has already
+written that register, ORs its flags into the sticky flags and completes its
+placeholder. A trap flushes the pipeline and the reservation table but spares
+an early-committed divide, which is older than the trap. When the trap
+discards a younger writer of the divide's destination, the register is handed
+back to the divide, so that later readers wait for the quotient. ``RDCR`` waits at the
+head until no early-committed divide is running.
 
-The divide engine holds ``rdq_ddiv`` and ``rdq_bdiv``, which share one result
-tail, one completion buffer write port and register write port 1. One divide
-or square root runs at a time. The budgets are listed below.
+The divide engine holds ``rdq_ddiv`` and ``rdq_bdiv``. They share one hand-over
+into E4, the E4 to E8 tail of the pipeline and register write port 1. One
+divide or square root runs at a time, from IS until its result leaves E8. The
+budgets are listed below. The tail counts the engine's own cycles after the
+iterations and then E4 to E8.
 
 ===========  ======================================================
 Class        Cycles after IS
 ===========  ======================================================
-DDIV34       E1, normalize, 36 iterations, 10 tail
-DDIV16       E1, normalize, 18 iterations, 8 tail
-BDIV         E1, 58 iterations, 7 tail
+DDIV34       E1, normalize, 36 iterations, 10 tail (5 own, E4 to E8)
+DDIV16       E1, normalize, 18 iterations, 8 tail (3 own, E4 to E8)
+BDIV         E1, 58 iterations, 7 tail (2 own, E4 to E8)
 ===========  ======================================================
 
 ``rdq_ddiv`` first normalizes both coefficients by their leading-zero digit
-counts. It is a radix-10 digit recurrence with a redundant quotient digit set
-and a redundant remainder, with on-the-fly quotient conversion. A zero
-remainder marks an exact quotient, whose trailing zeros are then removed
-toward the preferred exponent. ``rdq_bdiv`` is radix-4 SRT with one selection
-table for divide and square root. Both run a fixed number of iterations for
+counts and then, in a set-up cycle, forms the divisor multiples 1 to 9 and
+the selection thresholds. It is a radix-10 digit recurrence with the digit
+set -9 to 9 and a remainder held as a BCD digit and a carry bit per digit, so
+no carry ripples in an iteration. Each digit is selected by comparing an
+estimate of ten times the remainder, taken from its four leading digits,
+with 17 thresholds fixed per divide. The quotient is converted on the fly as
+Q and Q - 1. A zero remainder marks an exact quotient, whose trailing zeros
+are removed toward the preferred exponent. ``rdq_bdiv`` is radix-4 SRT with
+one selection table for divide and square root, indexed by an 8-bit estimate
+of the remainder and 3 divisor bits. A square root starts from a root
+rounded to 1/16 and chosen by 8 comparisons, because a start from 1 breaks
+the shared table. Both run a fixed number of iterations for
 every operand class, and special results wait for the same cycle. The
 separate divide engine follows slide 9 of the reference.
 
@@ -257,15 +286,30 @@ that carry (``mul_sticky_e4``). Sticky taken from the unresolved carry-save
 pair would be wrong whenever the low bits carry into the window, for either
 result sign.
 
-The same array converts between 64-bit binary integers and BCD coefficients.
-A digit shifter in ``rdq_bmul`` scales the coefficient by its exponent and
-splits integer from fraction digits before conversion, and the decimal
-round-up decision reaches E4 as an injection.
+The decimal integer conversions have their own iterative datapath in
+``rdq_bmul`` rather than the Booth array, because the array's cycles are
+taken by the product's carry-save sums and a conversion needs a different
+step. In E2 a digit shifter scales the coefficient by its exponent and splits
+integer from fraction digits, or the integer's magnitude is formed. Cycles
+t + 3 to t + 7 retire 13 bits a cycle by shift-and-add-3 (integer to BCD) or
+4 digits a cycle by multiply-by-ten (BCD to integer), and t + 8 places the
+window. The decimal fraction reaches E4 as the two-bit code of section
+10.11, and the round-up is done by the injection.
+
+The multiplier resolves its product fully before E4, so ``bmul_carry_e4`` and
+``bmul_cin_e4`` are zero. Products whose window exponent would pass the
+binary range the rounder handles are sent as 2^143 with sticky at the
+largest such exponent, and products far below the subnormal range as a round
+bit and sticky, so the round position always lies inside the window.
 
 ``rdq_dmul`` precomputes the multiplicand multiples in one cycle, retires one
 multiplier digit per cycle into a decimal carry-save accumulator for exactly
 16 or 34 iterations, and selects the 36-digit window in one cycle from the
-operands' leading-zero counts.
+operands' leading-zero counts. The lowest accumulator digit is final each
+cycle and is shifted into a low register for sticky. The window moves one
+digit further when the product turns out one digit shorter than the counts
+allow. The window exponent never goes below qmin - 35, so deeper products
+become sticky alone and round at qmin.
 
 8  Register file and memory queues
 ==================================
@@ -673,3 +717,120 @@ Port                                   Dir    Width  Meaning
 ``rf_waddr1``                          in     5      divide engine address
 ``rf_wdata1``                          in     128    divide engine data
 =====================================  =====  =====  ==========================
+
+10.10  Engine start and cancel
+------------------------------
+
+Every engine takes its operation from the control line at E2, together with
+the three unpack bundles of section 10.3 and the host operand
+``iss_host_e2``. An engine starts when ``iss_valid_e2`` is high and the
+opcode and format are its own, as listed below. The operation leaves the
+control line after E2 and comes back at E4 in its reserved cycle.
+
+============  ===============================================  ==========
+Engine        Operations                                       Classes
+============  ===============================================  ==========
+``rdq_bmul``  ``MUL`` and ``FMA`` in B128, ``CVTSF``,           BMUL, FMA,
+              ``CVTUF``, ``CVTFS``, ``CVTFU`` in D64 and D128   DCVT
+``rdq_dmul``  ``MUL`` in D64 and D128                          DMUL16,
+                                                               DMUL34
+``rdq_div``   ``DIV`` in D64, D128 and B128, ``SQRT`` in B128  DDIV16,
+                                                               DDIV34, BDIV
+============  ===============================================  ==========
+
+Issue keeps the engines free of structural hazards. ``rdq_bmul`` is started
+at most once every 7 cycles, so one operation can be in its array while the
+previous one is in its FMA cycles. ``rdq_dmul`` is started again only after
+its result has entered E4, and ``rdq_div`` only after its result has left E8.
+
+``iss_flush`` is a one-cycle pulse when a trap is taken. Both multipliers drop
+every operation they hold, including one at E2 in that cycle.
+``iss_div_cancel`` does the same for the divide engine, but only when the
+divide has not committed early. The divide engine also reports its
+early-commit decision (``div_ec_valid``, ``div_ec_ok``) in the cycle after
+E2, from the operand classes and leading-digit or leading-bit exponents and
+the trap enables ``iss_trap_enables``.
+
+Each engine drives a registered hand-over bundle with the fields of
+section 10.5 and the prefix ``bmul_``, ``dmul_`` or ``div_``. ``rdq_top`` ORs
+the three bundles into the ``mul_*`` inputs of ``rdq_add``. The preferred
+exponent of an exact decimal quotient is the lower of Q(s0) - Q(s1) and the
+exponent of the quotient's lowest non-zero digit, because ``rdq_add`` rounds
+at the preferred position when it lies above the normal one.
+
+10.11  Integer results
+----------------------
+
+``CVTFS`` and ``CVTFU`` produce a 64-bit integer for ``retire_host``. The
+value reaches E4 as a binary integer whose units bit is window bit 30, so the
+injection at bit 29 rounds it to an integer in every attribute. A binary128
+source is shifted there by ``rdq_aln``. A decimal source comes from
+``rdq_bmul``, which encodes its decimal fraction in bits 29 and 28 (00 for
+zero, 01 below one half, 10 for one half, 11 above), and binary injection
+rounding of that pair is decimal rounding of the fraction. A NaN, an infinity
+or a magnitude of 2^65 or more arrives as a special result. ``rdq_rnd`` and
+``rdq_pak`` form the integer, check the signed or unsigned range after
+rounding and return the saturation values of the specification with invalid
+alone when it is exceeded.
+
+10.12  Other pipeline operations
+--------------------------------
+
+Every pipeline operation other than ``ADD`` and ``SUB`` uses the same stage
+bundles, with the conventions listed below, so that none adds a cycle or a
+select on the adder's or rounder's long paths.
+
+=====================================  =========================================
+Operations                             Path
+=====================================  =========================================
+``CMPQ``, ``CMPS``, ``CLASS``,         The code is formed in E2 and E3 and rides
+``SAMEQ``                              the special bundle as a quiet NaN payload.
+                                       ``rdq_pak`` puts it in bits 3:0 of the
+                                       host result.
+``MIN``, ``MAX``, ``CVTW``,            The chosen operand passes as a finite
+``CVTSF`` and ``CVTUF`` in B128,       special result, its exponent field
+whole B128 ``RINT``                    carried in the preferred exponent, and is
+                                       packed canonically.
+``RINT``, ``RINTX``, ``SCALEB``,       ``rdq_aln`` places operand 0 against a
+``QUANT``, ``CVTN``                    target exponent, and the adder's
+                                       injection and the rounder do the rest.
+``CVTFS``, ``CVTFU``                   Integer mode, section 10.11.
+=====================================  =========================================
+
+Binary128 ``RINT`` of a value with a fraction rounds in place in a mode of
+``rdq_rnd`` that relies on the adder adding nothing on the align path.
+Narrowing from decimal64 and from binary128 is not built, because the
+rounder holds no decimal32 or binary64 parameters.
+
+10.13  Memory queues
+--------------------
+
+``rdq_iss`` drives the load and store queues of ``rdq_rf`` through the ports
+below. A misaligned access never reaches them, because decode traps it.
+
+=========================  =====  ==============================================
+Port                       Width  Meaning
+=========================  =====  ==============================================
+``iss_ld_alloc``           1      a load leaves IS
+``iss_ld_index``           4      its completion buffer index
+``iss_ld_addr``            64     its address
+``iss_ld_size``            2      its size (``RDQ_MSIZE_*``)
+``iss_st_alloc``           1      a store leaves IS
+``iss_st_addr``            64     its address
+``iss_st_size``            2      its size
+``iss_st_commit``          1      the oldest uncommitted store commits
+``iss_st_data``            128    its data, the low bytes being stored
+``iss_flush``              1      trap taken, younger loads and stores discarded
+``rf_lq_full``             1      no free load queue entry
+``rf_sq_full``             1      no free store queue entry
+``ldq_wb_valid``           1      registered response of a live load
+``ldq_wb_index``           4      its completion buffer index
+``ldq_wb_data``            128    loaded bytes in the low bits, zeros above
+``ldq_wb_error``           1      the response carried ``mrsp_error``
+``rf_st_accept``           1      the L1 accepted the oldest committed store
+=========================  =====  ==============================================
+
+A store's report is pushed into the report queue at commit as a placeholder
+and completed by ``rf_st_accept``, so a reported store has reached the L1.
+A load whose request is out when a trap is taken keeps its tag until its
+response arrives, and that response writes nothing.

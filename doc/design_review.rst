@@ -12,9 +12,10 @@ Rochava-DFPU Design Review
 The plan was reviewed before design work by reviewers who had no part in it,
 working concrete cases through it. Each finding below has a failing case, a
 severity, the fix now in the architecture, and the test or run that covers it.
-Rows S1 to S4 were found in a second review of the revised plan. Tests marked
-"not written yet" are planned under the name given and are listed in
-``doc/test_plan.rst``.
+Rows S1 to S4 were found in a second review of the revised plan. Rows R1 to
+R8 were found in a third review, of the plan's change that sends divide
+results through the pipeline and of the memory queue interface. Row R9 was
+found while that change was brought up at the top level.
 
 .. list-table::
    :header-rows: 1
@@ -32,8 +33,10 @@ Rows S1 to S4 were found in a second review of the revised plan. Tests marked
      - A divide or square root that cannot trap commits early, and younger
        reports wait in a 64-entry report queue. One that might trap retires
        normally and younger operations wait.
-     - not written yet (``test_div_early_commit``), because the divide
-       engine is not built
+     - ``test_top_div`` (``test_div_early_commit``,
+       ``test_div_early_commit_enables``, ``test_div_younger_overwrite``,
+       ``test_div_refused_cancelled``) and ``test_top_perf``
+       (``test_throughput_during_divide``)
    * - DR-2
      - A multiplier E4 reservation delays a dependent add by one cycle, so a
        zero-spread check of the dependent interval fails on a correct design.
@@ -41,8 +44,8 @@ Rows S1 to S4 were found in a second review of the revised plan. Tests marked
      - Latency is checked per operation from IS to result write, and
        structural stalls are counted separately.
      - ``test_top_perf`` (``test_dependent_chain_interval``,
-       ``test_independent_throughput``) and the latency monitor of every
-       top-level test. Only the pipeline class exists so far.
+       ``test_independent_throughput``, ``test_class_latency``) and the
+       latency monitor of every top-level test, which checks every class.
    * - DR-3
      - The first stage read the buffer entry and then unpacked and normalized
        a subnormal, about 32 logic levels against 2.35 ns.
@@ -70,40 +73,43 @@ Rows S1 to S4 were found in a second review of the revised plan. Tests marked
      - data corruption
      - The L1 is reset with the block, and responses in reset or with a tag
        that is not outstanding are ignored.
-     - not written yet (``test_reset_under_loads``, a bound assertion on the
-       load return), because loads are not built. The testbench's L1 model
-       already drops its pending responses at reset.
+     - ``test_top_mem`` (``test_reset_under_loads``), the unit test
+       ``test_rf_directed`` (``test_reset_under_loads``) and the bound checker
+       ``rdq_rf_chk`` (no write-back for a tag that is not outstanding)
    * - DR-6
      - A younger 4-byte load inside an older 16-byte store at another address
        is performed first and returns old bytes.
      - data corruption
      - Overlap is checked on byte ranges, and the L1 performs overlapping
        requests in request order.
-     - not written yet (``test_mem_overlap``), because loads and stores are
-       not built. The testbench's L1 model reorders only requests that do
-       not overlap.
+     - ``test_top_mem`` (``test_mem_overlap``) and the unit test
+       ``test_rf_directed`` (``test_mem_overlap``). The testbench's L1 model
+       reorders only requests that do not overlap.
    * - DR-7
      - fma(1, 1, 2^100) needs the addend above a 226-bit field and comes out
        rounded and inexact.
      - wrong result
      - The addend is aligned in a 341-bit field, and the FMA cycles cover
        that width.
-     - not written yet (``test_fma_addend_range``), FMA not built
+     - ``test_top_mul`` (``test_fma_addend_range``) and the unit test
+       ``test_bmul_fma`` (``test_fma_addend_range``)
    * - DR-8
      - Decimal 1E0 / 3000000000000000000000000000000000E0 spends 33 of 36
        quotient digits on leading zeros.
      - wrong result
      - ``rdq_ddiv`` normalizes both coefficients in its first cycle, with a
        10-cycle tail for decimal128 and 8 for decimal64.
-     - not written yet (``test_ddiv_lzc_pairs``, unit testbench), divider
-       not built
+     - unit testbench ``test_ddiv`` (``test_ddiv_lzc_pairs``, every pair of
+       leading-zero counts)
    * - DR-9
      - Decimal64 125E-1 to int64 cannot be rounded to 12 in the binary array,
        nor can 12E+3 be scaled.
      - wrong result
      - A digit shifter scales and splits the coefficient before conversion,
        and the round-up reaches E4 as an injection.
-     - not written yet (``test_cvt_decimal_int``), conversions not built
+     - ``test_top_mul`` (``test_cvt_decimal_int``) and the unit test
+       ``test_bmul_cvt`` (``test_cvt_decimal_int``,
+       ``test_cvt_decimal_int_chain``)
    * - DR-10
      - A move into r3 bits 127:64 followed by a move into bits 63:0 clears the
        upper half.
@@ -117,32 +123,31 @@ Rows S1 to S4 were found in a second review of the revised plan. Tests marked
      - data corruption
      - One offset *k* per multiply class in one include file serves the unit
        and the reservation, and an assertion checks E4.
-     - E4 bound assertion ``a_e4_single`` in every top-level test.
-       ``test_mul_mix`` is not written yet, because the multipliers are not
-       built.
+     - E4 bound assertions ``a_e4_single`` and ``a_e4_arrival`` in every
+       top-level test, and ``test_top_mul`` (``test_mul_mix``)
    * - S1
      - A store was reported while its data still waited behind a low L1
        ready, so the host could read stale data.
      - data corruption
      - A store's report completes only when the L1 accepts its request, which
        orders it before later accesses.
-     - not written yet (``test_store_report_order``), stores not built
+     - ``test_top_mem`` (``test_store_report_order``)
    * - S2
      - FMA with a = b = 1 + 2^-112, c = 2^-112 - 2^-224 and RTZ lost the carry
        from the bits below the window (exact result 1 + 3 x 2^-112).
      - wrong result
      - The FMA cycles resolve the bits below the window and pass their carry
        into E4 as a separate input, with sticky from the resolved sum.
-     - not written yet (``test_fma_low_carry``), FMA not built. The E4
-       hand-over already has the separate carry input ``mul_cin_e4``, tested
-       in the unit test ``test_add`` (``test_multiplier_input``).
+     - ``test_top_mul`` (``test_fma_low_carry``) and the unit test
+       ``test_bmul_fma`` (``test_fma_low_carry``)
    * - S3
      - A trap did not cancel a younger divide that had not committed early,
        and the divide later wrote a reused completion buffer entry.
      - data corruption
      - A trap cancels the divide engine's operation unless it committed
        early.
-     - not written yet (``test_trap_cancels_div``), divider not built
+     - ``test_top_div`` (``test_trap_cancels_div``,
+       ``test_div_refused_cancelled``)
    * - S4
      - Enabling only the overflow trap stopped early commit for every divide
        and square root.
@@ -150,5 +155,77 @@ Rows S1 to S4 were found in a second review of the revised plan. Tests marked
      - Early commit checks the operand exponents, refusing for overflow or
        underflow traps only when those are possible. Square root always
        passes these two checks.
-     - not written yet (``test_div_early_commit_enables``), divider not
-       built
+     - ``test_top_div`` (``test_div_early_commit_enables``) and the unit
+       test ``test_div_ec``
+   * - R1
+     - A divide reached the head of the buffer while already in E4 to E8 and
+       committed early, but its E8 result still went to its freed entry, so
+       register port 1 was never written and its report never completed.
+     - hang
+     - The early-commit state is held in ``rdq_iss_div`` and read at E8, not
+       taken from the reservation record.
+     - ``test_top_review`` (``test_div_head_at_finish``)
+   * - R2
+     - An early-committed divide's E8 result was forwarded by its old buffer
+       index to a load that had reused the entry.
+     - data corruption
+     - The divide's destination, early bit and overwritten bit are kept
+       apart from the buffer, and its E8 result is forwarded only to readers
+       whose scoreboard entry names the divide engine.
+     - ``test_top_review`` (``test_div_early_forward_reuse``)
+   * - R3
+     - ORing the engine bundles into E4 let stale or unreset bits of an idle
+       engine corrupt another engine's result.
+     - data corruption
+     - Every bundle is masked by its own reset valid before the OR, and the
+       engines clear their idle bundles.
+     - bound assertion ``a_e4_single`` and ``test_top_review``
+       (``test_engine_slot_mix``)
+   * - R4
+     - A control register read formed at E8 missed the flags of older
+       operations that commit later.
+     - wrong flags
+     - ``RDCR`` reads the control register at commit, in order, and waits
+       until no early-committed divide is outstanding.
+     - ``test_top_review`` (``test_rdcr_after_flags``)
+   * - R5
+     - A trap cleared every pipeline valid, including an early-committed
+       divide in E4 to E8, whose report then never completed.
+     - hang
+     - The flush spares the early-committed divide in the control line and
+       in its reservation record.
+     - ``test_top_review`` (``test_trap_during_div_tail``)
+   * - R6
+     - A load whose request was offered but not accepted at a trap was
+       dropped and its tag reused.
+     - data corruption
+     - A load that is offered or outstanding at a trap keeps its tag, its
+       request stays until accepted, and its response writes nothing.
+     - ``test_top_review`` (``test_trap_with_offered_load``), unit test
+       ``test_rf_directed`` and the assertion ``a_mreq_hold``
+   * - R7
+     - A writer of register r issued in the cycle an early-committed divide
+       wrote r through port 1, and the scoreboard could be cleared.
+     - data corruption
+     - The issuing operation's pending state wins, as the ordering table of
+       the specification states.
+     - ``test_top_review`` (``test_div_early_overwrite_same_cycle``)
+   * - R8
+     - The specification's stall list and ordering table did not cover a
+       divide result's pipeline slot.
+     - unmeasurable
+     - Both now state that every engine result takes the pipeline's fourth
+       stage at latency - 4 and that pipeline and load return are the two
+       buffer write sources.
+     - ``test_top_div`` (``test_div_early_commit``, one stall cycle per
+       divide) and ``test_top_review`` (``test_engine_slot_mix``)
+   * - R9
+     - An early-committed divide's destination was taken over by a younger
+       writer that a trap then discarded. The flush cleared the register's
+       pending bit while the divide was still due, and a reader after an
+       early acknowledge took the old register value.
+     - data corruption
+     - A trap that discards the younger writer hands the register back to
+       the divide, so readers wait for its result.
+     - ``test_top_review`` (``test_trap_discards_divide_writer``) and the
+       bound assertion ``a_div_dst_pending``

@@ -1138,8 +1138,10 @@ The operation in IS waits, with its sources available, in each of these cases:
 
 * the completion buffer (16 entries) is full,
 * the multiplier or divide engine it needs is busy (section 13.1),
-* a multiplier result is due to enter the pipeline in the cycle this
-  operation would need there, or two multiplier results would meet there,
+* a multiplier or divide result is due to enter the pipeline in the cycle
+  this operation would need there (an operation of class *C* issued in
+  cycle *t* takes the pipeline's fourth stage in cycle *t* + latency(*C*) - 4,
+  every class included), or two such results would meet there,
 * it is a load and 8 loads are in the load queue, or a store and 8 stores are
   in the store queue,
 * it is ``WRCR`` and the completion buffer is not empty or the divide engine
@@ -1214,8 +1216,13 @@ address is given below.
        for the issuing operation.
    * - Two half moves into one register
      - Each merges into the value left by the previous one, in program order.
-   * - Pipeline, divide engine and load return in one cycle
-     - Each writes its own completion buffer entry in the same cycle.
+   * - Pipeline and load return in one cycle
+     - Each writes its own completion buffer entry in the same cycle. Divide
+       results come out of the pipeline.
+   * - Issue of a writer of register *r* and the write of an early-committed
+       divide to *r* in one cycle
+     - The issuing operation's pending state wins, so a later reader waits
+       for the issuing operation.
    * - A cancelled divide and a reused completion buffer entry
      - The cancelled divide writes nothing.
    * - A late response and a reused load tag
