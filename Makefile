@@ -191,7 +191,7 @@ elab:
 # ----------------------------------------------------------------------------
 # Units whose own tests pass run their rows of dv/mutants/mutants.tsv, each
 # applied to a copy of the tree.
-MUTANT_UNITS  ?= iss unp aln add rnd pak
+MUTANT_UNITS  ?= iss rf unp aln add rnd pak bmul dmul ddiv bdiv
 MUTANT_TABLE  := dv/mutants/mutants.tsv
 
 mutants:

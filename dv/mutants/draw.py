@@ -256,17 +256,49 @@ HEADER = """\
 # named test module against that copy, which must fail. Rows were drawn by
 # dv/mutants/draw.py (lines picked with shuf, the fault from its fixed list of
 # operators) and are kept as drawn. A row is removed only when it does not
-# build or its line is gone, and later draws only add rows.
+# build or its line is gone, and later draws only add rows (a unit whose row
+# did not build gets one replacement of the same kind, drawn the same way).
 # Columns: id, unit, kind, file, line, operator, old text, new text, test.
 """
+
+
+def replace_row(rows, unit, kind):
+    """One more row of a kind for a unit whose row left the table because it
+    did not build, drawn from lines that no row names yet."""
+    patterns, _, test = UNITS[unit]
+    files = sorted({path for pattern in patterns for path in (ROOT / "rtl").glob(pattern)})
+    taken = {f"{row[3]}:{row[4]}" for row in rows}
+    pool = [row for path in files for row in candidates(path)]
+    by_key = {f"{row[0].relative_to(ROOT)}:{row[1]}": row for row in pool}
+    keys = sorted(key for key, row in by_key.items()
+                  if key not in taken and row[4] == (kind == "control"))
+    draws = sum(1 for row in rows if row[1] == unit)
+    key = shuf(keys, 1, f"{unit}-{kind}-replacement-{draws}")[0]
+    path, number, old, faults, _ = by_key[key]
+    digest = hashlib.sha256(key.encode()).digest()[0]
+    operator, new = faults[digest % len(faults)]
+    next_id = 1 + max(int(row[0][1:]) for row in rows)
+    return [f"M{next_id:02d}", unit, kind, str(path.relative_to(ROOT)), str(number), operator,
+            old, new.strip(), FILE_TESTS.get(path.name, test)]
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("units", nargs="+", choices=sorted(UNITS))
+    parser.add_argument("--replace", choices=("control", "data"),
+                        help="draw one more row of this kind for the one unit given")
     args = parser.parse_args()
 
     rows = read_table()
+    if args.replace:
+        if len(args.units) != 1:
+            sys.exit("--replace takes exactly one unit")
+        row = replace_row(rows, args.units[0], args.replace)
+        with TABLE.open("a") as handle:
+            handle.write("\t".join(row) + "\n")
+        print(f"row {row[0]} added to {TABLE.relative_to(ROOT)}")
+        return
+
     drawn = {row[1] for row in rows}
     again = sorted(set(args.units) & drawn)
     if again:

@@ -83,13 +83,14 @@ def apply(tree, row):
 
 
 def unit_sources(tree, unit_dir):
-    text = (tree / "dv" / "units" / unit_dir / "unit.mk").read_text().replace("\\\n", " ")
-    top = re.search(r"^UNIT_TOP\s*:?=\s*(\S+)", text, re.MULTILINE)
-    srcs = re.search(r"^UNIT_SRCS\s*:?=\s*(.*)$", text, re.MULTILINE)
-    if not top or not srcs:
+    """The unit's UNIT_TOP and UNIT_SRCS as the Makefile expands them."""
+    script = (f"print-unit-sources: ; @echo $({unit_dir}_TOP) $({unit_dir}_SRCS)")
+    result = subprocess.run(["make", "-s", "--no-print-directory", "--eval", script,
+                             "print-unit-sources"], cwd=tree, capture_output=True, text=True)
+    words = result.stdout.split()
+    if result.returncode != 0 or len(words) < 2:
         return None, None
-    files = [word.replace("$(CURDIR)", str(tree)) for word in srcs.group(1).split()]
-    return top.group(1), files
+    return words[0], words[1:]
 
 
 def builds(tree, row, log):

@@ -578,6 +578,42 @@ async def test_report_queue_full(dut):
     await close(bench)
 
 
+def divide_stream(rng, count):
+    """The mixed stream with early-committed divides among it, whose reports
+    wait as placeholders while other reports queue behind them."""
+    program = []
+    for index in range(count):
+        if index % 9 == 0:
+            fmt, dividend = rng.choice(((FMT.D64, ONE), (FMT.D128, BASE)))
+            divisor = HUGE if fmt == FMT.D64 else SPARE
+            program.append(arith(OP.DIV, fmt, RM.RNE, dividend, divisor, rng.choice(FILLERS),
+                                 note="divide"))
+        else:
+            program += mixed_stream(rng, 1)
+    return program
+
+
+@cocotb.test()
+async def test_report_queue_full_divides(dut):
+    """The full report queue of test_report_queue_full with early-committed
+    divides in the stream, so placeholders are completed while inexact
+    reports wait in every queue entry. Flags, order and count must hold."""
+    bench = await open_order_bench(dut, "test_report_queue_full_divides")
+    rng = seeded("test_report_queue_full_divides")
+    await bench.run(constants())
+    capacity = REPORT_DEPTH + BUFFER_DEPTH + QUEUE_DEPTH
+    for round_index in range(3):
+        taken = await saturate(bench, divide_stream(rng, capacity + 40))
+        bench.log.info(f"FULL divides round={round_index} accepted while retire_ready low: "
+                       f"{taken}")
+        await release_in_bursts(bench, rng, 16)
+        bench.push(divide_stream(rng, 60))
+        await release_in_bursts(bench, rng, 8)
+        bench.retire.ready_probability = 0.3
+        await bench.drain()
+    await close(bench)
+
+
 @cocotb.test()
 async def test_buffer_full_dependent_chain(dut):
     """The completion buffer fills while commits are blocked, first with a

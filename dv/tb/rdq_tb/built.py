@@ -38,7 +38,7 @@ PIPELINE = {opcode: LEGAL_FORMATS[opcode] for opcode in (
 PIPELINE.update({opcode: (FMT.B128,) for opcode in (
     OP.CVTSF, OP.CVTUF, OP.CVTFS, OP.CVTFU)})
 
-for table in (MULTIPLIER, MEMORY, PIPELINE):
+for table in (MULTIPLIER, DIVIDER, MEMORY, PIPELINE):
     for opcode, formats in table.items():
         BUILT[opcode] = tuple(sorted(set(BUILT.get(opcode, ())) | set(formats)))
 

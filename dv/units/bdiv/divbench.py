@@ -11,6 +11,10 @@ from rdq_model import defs, ops
 K_BDIV = 62
 LAT_BDIV = 66
 EC_DELAY = 3
+
+# Offsets of the decimal divides through the same wrapper
+K_DIV = {defs.FMT_B128: K_BDIV, defs.FMT_D128: 44, defs.FMT_D64: 24}
+LAT_DIV = {defs.FMT_B128: LAT_BDIV, defs.FMT_D128: 48, defs.FMT_D64: 28}
 FMT_B128 = defs.FMT_B128
 ALL_RM = (defs.RM_RNE, defs.RM_RTZ, defs.RM_RUP, defs.RM_RDN, defs.RM_RNA)
 RM_NAME = {defs.RM_RNE: "RNE", defs.RM_RTZ: "RTZ", defs.RM_RUP: "RUP", defs.RM_RDN: "RDN",
@@ -93,7 +97,7 @@ class DivOp:
 
     def expected(self):
         if self.opcode == defs.OP_DIV:
-            return ops.execute(defs.OP_DIV, FMT_B128, self.rm, self.a, self.b)
+            return ops.execute(defs.OP_DIV, self.fmt, self.rm, self.a, self.b)
         return ops.execute(defs.OP_SQRT, FMT_B128, self.rm, self.a)
 
     def text(self):
@@ -146,7 +150,7 @@ class Timeline:
     def add(self, op, issue):
         op.issue = issue
         self.ops.append(op)
-        self.end = max(self.end, issue + LAT_BDIV + 2)
+        self.end = max(self.end, issue + LAT_DIV[op.fmt] + 2)
 
     def cancel(self, cycle):
         self.cancels.add(cycle)
@@ -156,15 +160,16 @@ class Timeline:
         # A cancel in cycle c drops every divide whose E2 is at or before c
         # and whose result has not reached E4, that is IS in [c - 61, c - 2].
         for op in self.ops:
-            op.cancelled = any(op.issue + 2 <= c <= op.issue + K_BDIV - 1 for c in self.cancels)
+            op.cancelled = any(op.issue + 2 <= c <= op.issue + K_DIV[op.fmt] - 1
+                               for c in self.cancels)
 
     async def run(self, dut, name):
         self.resolve_cancels()
         by_e1 = {op.issue + 1: op for op in self.ops}
         by_ec = {op.issue + EC_DELAY: op for op in self.ops
                  if not any(op.issue + 2 == c for c in self.cancels)}
-        by_e4 = {op.issue + K_BDIV: op for op in self.ops if not op.cancelled}
-        by_e8 = {op.issue + LAT_BDIV: op for op in self.ops if not op.cancelled}
+        by_e4 = {op.issue + K_DIV[op.fmt]: op for op in self.ops if not op.cancelled}
+        by_e8 = {op.issue + LAT_DIV[op.fmt]: op for op in self.ops if not op.cancelled}
         failures = []
         checked = 0
         ec_checked = 0
@@ -235,5 +240,5 @@ def back_to_back(ops_list, rng, first=0, gap_max=3):
     issue = first
     for op in ops_list:
         timeline.add(op, issue)
-        issue += LAT_BDIV + rng.randrange(0, gap_max + 1)
+        issue += LAT_DIV[op.fmt] + rng.randrange(0, gap_max + 1)
     return timeline

@@ -241,6 +241,7 @@ module rdq_bdiv_chain (
       .clk              (clk),
       .rst_n            (rst_n),
       .iss_valid_e4     (iss_valid_e4),
+      .iss_opcode_e4    (iss_opcode_e4),
       .iss_format_e4    (iss_format_e4),
       .iss_rm_e4        (iss_rm_e4),
       .aln_x_e4         ({RDQ_WIN_W{1'b0}}),
@@ -298,8 +299,10 @@ module rdq_bdiv_chain (
   rdq_rnd u_rnd (
       .clk              (clk),
       .rst_n            (rst_n),
+      .iss_opcode_e6    (chain_opcode_e6),
       .iss_format_e6    (chain_format_e6),
       .iss_rm_e6        (chain_rm_e6),
+      .iss_opcode_e7    (chain_opcode_e7),
       .iss_format_e7    (chain_format_e7),
       .iss_rm_e7        (chain_rm_e7),
       .add_h0_e6        (add_h0_e6),

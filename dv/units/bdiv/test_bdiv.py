@@ -12,7 +12,8 @@ import bdivref
 
 from divbench import (ALL_RM, LAT_BDIV, DivOp, Timeline, b128, back_to_back, inf, normal, qnan,
                       snan, start, subnormal, zero)
-from rdq_model import defs
+from divbench import FMT_B128
+from rdq_model import decfmt, defs
 from rdq_model.seeding import seeded
 
 DIV = defs.OP_DIV
@@ -255,3 +256,44 @@ async def test_bdiv_model_sanity(dut):
     assert DivOp(DIV, defs.RM_RNE, one, four).expected().result == b128(0, BIAS - 2, 0)
     third = DivOp(DIV, defs.RM_RTZ, one, b128(0, BIAS + 1, 1 << 111)).expected()
     assert third.flags == 1 and third.result == b128(0, BIAS - 2, int("01" * 56, 2))
+
+
+# ----------------------------------------------------------------------------
+# Both dividers through the wrapper
+# ----------------------------------------------------------------------------
+def random_decimal(rng, form):
+    """A decimal operand of any class, encoded canonically."""
+    kind = rng.random()
+    sign = rng.getrandbits(1)
+    if kind < 0.05:
+        return decfmt.encode(form, decfmt.DecRecord(decfmt.INF, sign))
+    if kind < 0.08:
+        return decfmt.encode(form, decfmt.DecRecord(decfmt.QNAN, sign, payload=rng.randrange(100)))
+    if kind < 0.1:
+        return decfmt.encode(form, decfmt.DecRecord(decfmt.SNAN, sign, payload=rng.randrange(100)))
+    digits = rng.randint(0, form.digits)
+    coefficient = rng.randrange(10 ** digits) if digits else 0
+    exponent = rng.randint(form.qmin, form.qmax)
+    return decfmt.encode(form, decfmt.DecRecord(decfmt.FINITE, sign, coefficient, exponent))
+
+
+@cocotb.test()
+async def test_div_wrapper_mixed(dut):
+    """Decimal64, decimal128 and binary128 divides and square roots in one
+    stream through the wrapper, so each result must come from its own
+    divider with nothing of the other mixed in."""
+    rng = seeded("test_div_wrapper_mixed", dut._log)
+    await start(dut)
+    forms = {defs.FMT_D64: decfmt.DEC64, defs.FMT_D128: decfmt.DEC128}
+    ops = []
+    for _ in range(600):
+        fmt = rng.choice((defs.FMT_D64, defs.FMT_D128, FMT_B128))
+        if fmt == FMT_B128:
+            opcode = rng.choice((DIV, SQRT))
+            ops.append(DivOp(opcode, rng.choice(ALL_RM), random_operand(rng),
+                             random_operand(rng)))
+        else:
+            form = forms[fmt]
+            ops.append(DivOp(DIV, rng.choice(ALL_RM), random_decimal(rng, form),
+                             random_decimal(rng, form), fmt=fmt))
+    await back_to_back(ops, rng).run(dut, "mixed DIV")

@@ -2,6 +2,7 @@
 # test_rf_random.py : random load and store streams against the L1 model
 # =============================================================================
 import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from rdq_model.seeding import seeded
 from rf_bench import Bench, Stream
@@ -64,3 +65,49 @@ async def test_random_traps(dut):
                              stray_probability=0.1)
     assert bench.flushes > 20, f"only {bench.flushes} traps"
     assert bench.discarded_responses > 0, "no response reached a discarded load"
+
+
+@cocotb.test()
+async def test_register_file(dut):
+    """Random writes through both write ports, port 0 winning a clash on one
+    register, and reads of every register through the three read ports,
+    against a list model. The registers start cleared after reset."""
+    rng = seeded("test_register_file", dut._log)
+    bench = Bench(dut, rng, dut._log)
+    await bench.start()
+    model = [0] * 32
+    mismatches = []
+    for step in range(3000):
+        await FallingEdge(dut.clk)
+        addresses = [rng.randrange(32) for _ in range(3)]
+        if step < 32:
+            addresses[0] = step
+        for port, address in enumerate(addresses):
+            getattr(dut, f"rf_raddr{port}").value = address
+        await ReadOnly()
+        for port, address in enumerate(addresses):
+            seen = int(getattr(dut, f"rf_rdata{port}").value)
+            if seen != model[address]:
+                mismatches.append(f"step {step} port {port} r{address}: {seen:#x}, "
+                                  f"expected {model[address]:#x}")
+        await FallingEdge(dut.clk)
+        writes = []
+        for port in (0, 1):
+            enable = rng.random() < 0.6
+            address = rng.randrange(32)
+            data = rng.getrandbits(128)
+            getattr(dut, f"rf_wen{port}").value = int(enable)
+            getattr(dut, f"rf_waddr{port}").value = address
+            getattr(dut, f"rf_wdata{port}").value = data
+            if enable:
+                writes.append((port, address, data))
+        if len(writes) == 2 and rng.random() < 0.3:
+            dut.rf_waddr1.value = writes[0][1]
+            writes[1] = (1, writes[0][1], writes[1][2])
+        await RisingEdge(dut.clk)
+        for port, address, data in sorted(writes, reverse=True):
+            model[address] = data
+        await FallingEdge(dut.clk)
+        dut.rf_wen0.value = 0
+        dut.rf_wen1.value = 0
+    assert not mismatches, f"{len(mismatches)} reads differ, first: {mismatches[:3]}"
