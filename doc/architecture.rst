@@ -377,6 +377,19 @@ Signal                                             Width  Meaning
 ``iss_host_e1``                                    64     host data
 =================================================  =====  ====================
 
+``rdq_iss`` also drives the engine controls below.
+
+======================  =====  ===================================================
+Signal                  Width  Meaning
+======================  =====  ===================================================
+``iss_host_e2``         64     host data one stage later, for align and engines
+``iss_flush``           1      a trap is taken this cycle
+``iss_div_cancel``      1      the trap cancels the divide in flight
+``iss_trap_enables``    5      trap enables of the control register
+``div_ec_valid``        1      (input) early-commit decision of the divide
+``div_ec_ok``           1      (input) the divide may commit early
+======================  =====  ===================================================
+
 10.3  Unpack, E1 to E2
 ----------------------
 

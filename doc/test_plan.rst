@@ -116,8 +116,27 @@ in ``make test``.
      - ``test_top_mem``
      - see section 4
    * - Remaining pipeline operations
-     - ``test_top_ops``
+     - ``test_top_ops``, unit ``pipe`` (every operation through E1 to E8,
+       back to back, and the decimal integer hand-over)
      - see section 4
+   * - Engines at unit level
+     - units ``bmul`` (array, MUL, FMA, conversions), ``dmul``, ``ddiv``
+       (``test_ddiv_lzc_pairs``), ``bdiv`` (divide, square root, the
+       wrapper with both dividers, ``test_div_ec``)
+     - each engine drives the real adder, rounder and pack, against the
+       model, with the E4 arrival cycle checked every cycle
+   * - Memory queues at unit level
+     - unit ``rf`` (random streams, ``test_mem_overlap``,
+       ``test_reset_under_loads``, flushes around responses, the register
+       file's ports)
+     - a Python L1 model with delays of 0 to 50 cycles
+   * - Review cases of the divide path and the memory queues
+     - ``test_top_review``
+     - the tests named in rows R1 to R9 of ``doc/design_review.rst``
+   * - Mutants
+     - ``make mutants`` (``dv/mutants/mutants.tsv``)
+     - deliberate one-line faults applied to copies of the RTL, each run
+       against the test module its row names
 
 3  Cover Points
 ===============
@@ -137,17 +156,15 @@ tests named above.
 * Operand source at issue: register file, buffer entry, E8 forward.
 * Buffer full, report queue full, trap in every pipeline occupancy.
 
-4  Tests for Parts Not Built
-============================
+4  Engine, Memory and Operation Tests
+=====================================
 
-The modules below are written from the interface specification for units
-that are not integrated yet. Until a unit lands, the block traps its
-operations as illegal, so these tests fail and are listed in
-``dv/known_failures.txt`` with the missing unit. Random streams draw only
-the operations listed in ``dv/tb/rdq_tb/built.py``, which the integrator
-extends when a unit lands. Directed tests do not consult that list. Cases
-that come from a review finding are also entered in
-``doc/design_review.rst``.
+The modules below were written from the interface specification before
+their units were integrated. Random streams draw only the operations listed
+in ``dv/tb/rdq_tb/built.py``, which holds every operation of this build.
+Directed tests do not consult that list, so a test of an operation that is
+not built fails and is listed in ``dv/known_failures.txt``. Cases that come
+from a review finding are also entered in ``doc/design_review.rst``.
 
 Multiplier tests (``test_top_mul``) are listed below.
 
