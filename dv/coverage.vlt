@@ -13,6 +13,14 @@ lint_off -rule UNOPTFLAT -file "*rtl/rdq_aln_shl.v"
 lint_off -rule UNOPTFLAT -file "*rtl/rdq_aln_shr.v"
 lint_off -rule UNOPTFLAT -file "*rtl/rdq_pfx.v"
 lint_off -rule UNOPTFLAT -file "*rtl/rdq_rnd_inc.v"
+lint_off -rule UNOPTFLAT -file "*rtl/rdq_ddiv_cpa.v"
+lint_off -rule UNOPTFLAT -file "*rtl/rdq_dmul_cpa.v"
+lint_off -rule UNOPTFLAT -file "*rtl/rdq_dmul_win.v"
+
+// Divider latency in a checker
+// The binary divider's checker looks back over its fixed latency of about 60
+// cycles, which costs simulation speed only.
+lint_off -rule TICKCOUNT -file "*rtl/checkers/rdq_bdiv_chk.sv"
 
 // Elaboration-time function
 // ceil_log2 in the leading-zero counter only sizes the tree's localparams, so
