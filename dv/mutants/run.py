@@ -74,7 +74,12 @@ def apply(tree, row):
     lines = path.read_text().splitlines(keepends=True)
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return f"{row['file']}:{number} no longer reads '{row['old']}'"
+        # Edits above the line move it. The row follows its text when that
+        # text is on exactly one line of the file.
+        matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return f"{row['file']}:{number} no longer reads '{row['old']}'"
+        number = matches[0]
     text = lines[number - 1]
     indent = text[:len(text) - len(text.lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
