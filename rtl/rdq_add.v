@@ -91,6 +91,21 @@ module rdq_add (
   localparam integer ADD_D128_QMIN_VALUE = -RDQ_D128_BIAS;
   localparam integer ADD_D64_QMIN_VALUE = -RDQ_D64_BIAS;
   localparam integer ADD_B128_LMIN_VALUE = 1 - RDQ_B128_BIAS - (RDQ_BSIG_W - 1);
+  localparam integer ADD_D32_QMIN_VALUE = -RDQ_D32_BIAS;
+
+  // Narrowing to binary64 sits 60 bits lower in the window than its exponent
+  // says (see rdq_aln), so its edge is lowered by the same amount.
+  localparam integer ADD_B64_SIG_BITS = 53;
+  localparam integer ADD_NARROW_BSH = RDQ_BSIG_W - ADD_B64_SIG_BITS;
+  localparam integer ADD_B64_LMIN_VALUE = 1 - RDQ_B64_BIAS - (ADD_B64_SIG_BITS - 1) - ADD_NARROW_BSH;
+
+  // Subnormal edges, one group per result format
+  localparam integer ADD_EDGES = 5;
+  localparam integer ADD_EDGE_B128 = 0;
+  localparam integer ADD_EDGE_D128 = 1;
+  localparam integer ADD_EDGE_D64 = 2;
+  localparam integer ADD_EDGE_D32 = 3;
+  localparam integer ADD_EDGE_B64 = 4;
 
   localparam integer ADD_FRAME_GAP_VALUE = RDQ_WIN_W - RDQ_BSIG_W;
   localparam signed [ADD_WIDE_W-1:0] ADD_FRAME_GAP = ADD_FRAME_GAP_VALUE[ADD_WIDE_W-1:0];
@@ -167,6 +182,23 @@ module rdq_add (
 
   genvar bit_index;
   genvar group;
+  genvar edge_index;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  // AND-OR select of one low byte by a one-hot edge select
+  function [ADD_POS_W-1:0] edge_low;
+    input [ADD_EDGES*ADD_POS_W-1:0] lows;
+    input [ADD_EDGES-1:0] select;
+    integer index;
+    begin
+      edge_low = {ADD_POS_W{1'b0}};
+      for (index = 0; index < ADD_EDGES; index = index + 1) begin
+        edge_low = edge_low | (lows[index*ADD_POS_W+:ADD_POS_W] & {ADD_POS_W{select[index]}});
+      end
+    end
+  endfunction
 
   // ===========================================================================
   // E4
@@ -198,6 +230,18 @@ module rdq_add (
   end
 
   wire add_d128_e4 = (iss_format_e4 == RDQ_FMT_D128) & ~add_cvtn_e4;
+  wire add_d32_e4 = (iss_format_e4 == RDQ_FMT_D64) & add_cvtn_e4;
+  wire add_b64_e4 = (iss_format_e4 == RDQ_FMT_B128) & add_cvtn_e4;
+
+  // One-hot edge select, decoded from the control flops ahead of the
+  // position arithmetic
+  wire [ADD_EDGES-1:0] add_edge_e4;
+
+  assign add_edge_e4[ADD_EDGE_B128] = ~add_dec_e4 & ~add_b64_e4;
+  assign add_edge_e4[ADD_EDGE_D128] = add_dec_e4 & add_d128_e4;
+  assign add_edge_e4[ADD_EDGE_D64]  = add_dec_e4 & ~add_d128_e4 & ~add_d32_e4;
+  assign add_edge_e4[ADD_EDGE_D32]  = add_dec_e4 & add_d32_e4;
+  assign add_edge_e4[ADD_EDGE_B64]  = ~add_dec_e4 & add_b64_e4;
 
   wire add_sub_e4 = ~mul_valid_e4 & aln_sub_e4;
   wire add_sticky_e4 = mul_valid_e4 ? mul_sticky_e4 : aln_sticky_e4;
@@ -241,20 +285,22 @@ module rdq_add (
   wire signed [RDQ_EXP_W-1:0] add_mul_exp_s_e4 = mul_exp_e4;
   wire signed [RDQ_EXP_W-1:0] add_mul_pref_s_e4 = mul_pref_e4;
 
-  wire [2:0] add_aln_sub_in_e4;
-  wire [2:0] add_aln_sub_far_e4;
-  wire [3*ADD_POS_W-1:0] add_aln_sub_low_e4;
-  wire [2:0] add_mul_sub_in_e4;
-  wire [2:0] add_mul_sub_far_e4;
-  wire [3*ADD_POS_W-1:0] add_mul_sub_low_e4;
-  wire [2:0] add_aln_sub_pref_e4;
-  wire [2:0] add_mul_sub_pref_e4;
+  wire [ADD_EDGES-1:0] add_aln_sub_in_e4;
+  wire [ADD_EDGES-1:0] add_aln_sub_far_e4;
+  wire [ADD_EDGES*ADD_POS_W-1:0] add_aln_sub_low_e4;
+  wire [ADD_EDGES-1:0] add_mul_sub_in_e4;
+  wire [ADD_EDGES-1:0] add_mul_sub_far_e4;
+  wire [ADD_EDGES*ADD_POS_W-1:0] add_mul_sub_low_e4;
+  wire [ADD_EDGES-1:0] add_aln_sub_pref_e4;
+  wire [ADD_EDGES-1:0] add_mul_sub_pref_e4;
 
-  // Lowest positions of binary128, decimal128 and decimal64, in that order
+  // Lowest positions of each result format, in edge order
   generate
-    for (group = 0; group < 3; group = group + 1) begin : g_lowest
-      localparam integer LOWEST = (group == 0) ? ADD_B128_LMIN_VALUE :
-          (group == 1) ? ADD_D128_QMIN_VALUE : ADD_D64_QMIN_VALUE;
+    for (group = 0; group < ADD_EDGES; group = group + 1) begin : g_lowest
+      localparam integer LOWEST = (group == ADD_EDGE_B128) ? ADD_B128_LMIN_VALUE :
+          (group == ADD_EDGE_D128) ? ADD_D128_QMIN_VALUE :
+          (group == ADD_EDGE_D64) ? ADD_D64_QMIN_VALUE :
+          (group == ADD_EDGE_D32) ? ADD_D32_QMIN_VALUE : ADD_B64_LMIN_VALUE;
       localparam integer LOWEST_FAR = LOWEST - 256;
       localparam signed [RDQ_EXP_W-1:0] EDGE = LOWEST[RDQ_EXP_W-1:0];
       localparam signed [RDQ_EXP_W-1:0] EDGE_FAR = LOWEST_FAR[RDQ_EXP_W-1:0];
@@ -295,16 +341,12 @@ module rdq_add (
       (aln_sub_e4 ? ADD_BIN_LSUB[ADD_POS_W-1:0] : ADD_BIN_LADD[ADD_POS_W-1:0]);
   wire [ADD_POS_W-1:0] add_mul_lcase_e4 = add_dec_e4 ? ADD_DEC_LADD[ADD_POS_W-1:0] :
       ADD_BIN_LADD[ADD_POS_W-1:0];
-  wire add_aln_sub_in_sel_e4 = (add_dec_e4 ? (add_d128_e4 ? add_aln_sub_in_e4[1] : add_aln_sub_in_e4[2]) : add_aln_sub_in_e4[0]);
-  wire add_aln_sub_far_sel_e4 = (add_dec_e4 ? (add_d128_e4 ? add_aln_sub_far_e4[1] : add_aln_sub_far_e4[2]) : add_aln_sub_far_e4[0]);
-  wire [ADD_POS_W-1:0] add_aln_sub_low_sel_e4 = add_dec_e4 ?
-      (add_d128_e4 ? add_aln_sub_low_e4[ADD_POS_W+:ADD_POS_W] : add_aln_sub_low_e4[2*ADD_POS_W+:ADD_POS_W]) :
-      add_aln_sub_low_e4[0+:ADD_POS_W];
-  wire add_mul_sub_in_sel_e4 = (add_dec_e4 ? (add_d128_e4 ? add_mul_sub_in_e4[1] : add_mul_sub_in_e4[2]) : add_mul_sub_in_e4[0]);
-  wire add_mul_sub_far_sel_e4 = (add_dec_e4 ? (add_d128_e4 ? add_mul_sub_far_e4[1] : add_mul_sub_far_e4[2]) : add_mul_sub_far_e4[0]);
-  wire [ADD_POS_W-1:0] add_mul_sub_low_sel_e4 = add_dec_e4 ?
-      (add_d128_e4 ? add_mul_sub_low_e4[ADD_POS_W+:ADD_POS_W] : add_mul_sub_low_e4[2*ADD_POS_W+:ADD_POS_W]) :
-      add_mul_sub_low_e4[0+:ADD_POS_W];
+  wire add_aln_sub_in_sel_e4 = |(add_aln_sub_in_e4 & add_edge_e4);
+  wire add_aln_sub_far_sel_e4 = |(add_aln_sub_far_e4 & add_edge_e4);
+  wire [ADD_POS_W-1:0] add_aln_sub_low_sel_e4 = edge_low(add_aln_sub_low_e4, add_edge_e4);
+  wire add_mul_sub_in_sel_e4 = |(add_mul_sub_in_e4 & add_edge_e4);
+  wire add_mul_sub_far_sel_e4 = |(add_mul_sub_far_e4 & add_edge_e4);
+  wire [ADD_POS_W-1:0] add_mul_sub_low_sel_e4 = edge_low(add_mul_sub_low_e4, add_edge_e4);
   wire [ADD_POS_W-1:0] add_aln_pref_low_e4 = add_aln_lpref_e4[ADD_POS_W-1:0];
   wire [ADD_POS_W-1:0] add_mul_pref_low_e4 = add_mul_lpref_e4[ADD_POS_W-1:0];
 
@@ -312,7 +354,7 @@ module rdq_add (
       (add_aln_pref_in_e4 & (add_aln_pref_low_e4 > add_aln_lcase_e4)));
   wire add_aln_sub_case_e4 = add_aln_sub_far_sel_e4 |
       (add_aln_sub_in_sel_e4 & (add_aln_sub_low_sel_e4 >= add_aln_lcase_e4));
-  wire add_aln_lmin_e4 = add_aln_pref_wins_e4 ? (add_dec_e4 ? (add_d128_e4 ? add_aln_sub_pref_e4[1] : add_aln_sub_pref_e4[2]) : add_aln_sub_pref_e4[0]) :
+  wire add_aln_lmin_e4 = add_aln_pref_wins_e4 ? |(add_aln_sub_pref_e4 & add_edge_e4) :
       add_aln_sub_case_e4;
   wire add_aln_pref_over_e4 = add_aln_pref_far_e4 |
       (add_aln_pref_in_e4 & (add_aln_pref_low_e4 > add_ltop_e4));
@@ -328,7 +370,7 @@ module rdq_add (
       (add_mul_pref_in_e4 & (add_mul_pref_low_e4 > add_mul_lcase_e4)));
   wire add_mul_sub_case_e4 = add_mul_sub_far_sel_e4 |
       (add_mul_sub_in_sel_e4 & (add_mul_sub_low_sel_e4 >= add_mul_lcase_e4));
-  wire add_mul_lmin_e4 = add_mul_pref_wins_e4 ? (add_dec_e4 ? (add_d128_e4 ? add_mul_sub_pref_e4[1] : add_mul_sub_pref_e4[2]) : add_mul_sub_pref_e4[0]) :
+  wire add_mul_lmin_e4 = add_mul_pref_wins_e4 ? |(add_mul_sub_pref_e4 & add_edge_e4) :
       add_mul_sub_case_e4;
   wire add_mul_pref_over_e4 = add_mul_pref_far_e4 |
       (add_mul_pref_in_e4 & (add_mul_pref_low_e4 > add_ltop_e4));
@@ -374,17 +416,26 @@ module rdq_add (
             (add_aln_pref_in_e4 & (POS < add_aln_lpref_e4[ADD_POS_W-1:0]));
         wire mul_pref = add_mul_pref_far_e4 |
             (add_mul_pref_in_e4 & (POS < add_mul_lpref_e4[ADD_POS_W-1:0]));
-        wire aln_d128 = add_aln_sub_far_e4[1] |
-            (add_aln_sub_in_e4[1] & (POS < add_aln_sub_low_e4[ADD_POS_W+:ADD_POS_W]));
-        wire aln_d64 = add_aln_sub_far_e4[2] |
-            (add_aln_sub_in_e4[2] & (POS < add_aln_sub_low_e4[2*ADD_POS_W+:ADD_POS_W]));
-        wire mul_d128 = add_mul_sub_far_e4[1] |
-            (add_mul_sub_in_e4[1] & (POS < add_mul_sub_low_e4[ADD_POS_W+:ADD_POS_W]));
-        wire mul_d64 = add_mul_sub_far_e4[2] |
-            (add_mul_sub_in_e4[2] & (POS < add_mul_sub_low_e4[2*ADD_POS_W+:ADD_POS_W]));
+        wire [ADD_EDGES-1:0] aln_sub;
+        wire [ADD_EDGES-1:0] mul_sub;
 
-        assign add_aln_dbelow_e4[group] = aln_lcase | aln_pref | (add_d128_e4 ? aln_d128 : aln_d64);
-        assign add_mul_dbelow_e4[group] = mul_lcase | mul_pref | (add_d128_e4 ? mul_d128 : mul_d64);
+        for (
+            edge_index = ADD_EDGE_D128; edge_index <= ADD_EDGE_D32; edge_index = edge_index + 1
+        ) begin : g_edge
+          assign aln_sub[edge_index] = add_aln_sub_far_e4[edge_index] |
+              (add_aln_sub_in_e4[edge_index] &
+               (POS < add_aln_sub_low_e4[edge_index*ADD_POS_W+:ADD_POS_W]));
+          assign mul_sub[edge_index] = add_mul_sub_far_e4[edge_index] |
+              (add_mul_sub_in_e4[edge_index] &
+               (POS < add_mul_sub_low_e4[edge_index*ADD_POS_W+:ADD_POS_W]));
+        end
+        assign aln_sub[ADD_EDGE_B128] = 1'b0;
+        assign aln_sub[ADD_EDGE_B64] = 1'b0;
+        assign mul_sub[ADD_EDGE_B128] = 1'b0;
+        assign mul_sub[ADD_EDGE_B64] = 1'b0;
+
+        assign add_aln_dbelow_e4[group] = aln_lcase | aln_pref | (|(aln_sub & add_edge_e4));
+        assign add_mul_dbelow_e4[group] = mul_lcase | mul_pref | (|(mul_sub & add_edge_e4));
       end
     end
 
@@ -398,13 +449,21 @@ module rdq_add (
       end else begin : g_below
         wire aln_lcase = (POS < BIN_LSUB) | ((POS == BIN_LSUB) & ~aln_sub_e4);
         wire mul_lcase = POS <= BIN_LSUB;
-        wire aln_b128 = add_aln_sub_far_e4[0] |
-            (add_aln_sub_in_e4[0] & (POS < add_aln_sub_low_e4[ADD_POS_W-1:0]));
-        wire mul_b128 = add_mul_sub_far_e4[0] |
-            (add_mul_sub_in_e4[0] & (POS < add_mul_sub_low_e4[ADD_POS_W-1:0]));
+        localparam integer B64_LOW = ADD_EDGE_B64 * ADD_POS_W;
 
-        assign add_aln_bbelow_e4[bit_index] = aln_lcase | aln_b128;
-        assign add_mul_bbelow_e4[bit_index] = mul_lcase | mul_b128;
+        wire aln_b128 = add_aln_sub_far_e4[ADD_EDGE_B128] |
+            (add_aln_sub_in_e4[ADD_EDGE_B128] & (POS < add_aln_sub_low_e4[ADD_POS_W-1:0]));
+        wire mul_b128 = add_mul_sub_far_e4[ADD_EDGE_B128] |
+            (add_mul_sub_in_e4[ADD_EDGE_B128] & (POS < add_mul_sub_low_e4[ADD_POS_W-1:0]));
+        wire aln_b64 = add_aln_sub_far_e4[ADD_EDGE_B64] |
+            (add_aln_sub_in_e4[ADD_EDGE_B64] & (POS < add_aln_sub_low_e4[B64_LOW+:ADD_POS_W]));
+        wire mul_b64 = add_mul_sub_far_e4[ADD_EDGE_B64] |
+            (add_mul_sub_in_e4[ADD_EDGE_B64] & (POS < add_mul_sub_low_e4[B64_LOW+:ADD_POS_W]));
+
+        assign add_aln_bbelow_e4[bit_index] = aln_lcase |
+            (add_edge_e4[ADD_EDGE_B128] & aln_b128) | (add_edge_e4[ADD_EDGE_B64] & aln_b64);
+        assign add_mul_bbelow_e4[bit_index] = mul_lcase |
+            (add_edge_e4[ADD_EDGE_B128] & mul_b128) | (add_edge_e4[ADD_EDGE_B64] & mul_b64);
       end
     end
   endgenerate

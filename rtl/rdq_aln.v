@@ -58,6 +58,7 @@ module rdq_aln (
   localparam integer ALN_D64_SCALE = 2 * (RDQ_D64_EMAX + RDQ_DIG16);
   localparam integer ALN_D128_SCALE = 2 * (RDQ_D128_EMAX + RDQ_DIG34);
   localparam integer ALN_FLOOR_GAP = RDQ_WIN_DIG - 1 - ALN_DEC_LOW;
+  localparam integer ALN_D32_FLOOR = -RDQ_D32_BIAS - ALN_FLOOR_GAP;
   localparam integer ALN_D64_FLOOR = -RDQ_D64_BIAS - ALN_FLOOR_GAP;
   localparam integer ALN_D128_FLOOR = -RDQ_D128_BIAS - ALN_FLOOR_GAP;
 
@@ -321,7 +322,10 @@ module rdq_aln (
   wire aln_quant_op_e2 = iss_opcode_e2 == RDQ_OP_QUANT;
   wire aln_unary_op_e2 = aln_rint_op_e2 | aln_scaleb_op_e2 | aln_logb_op_e2;
   wire aln_d128_src_e2 = iss_format_e2 == RDQ_FMT_D128;
-  wire aln_cvtn_op_e2 = aln_d128_src_e2 & (iss_opcode_e2 == RDQ_OP_CVTN);
+  wire aln_d64_src_e2 = iss_format_e2 == RDQ_FMT_D64;
+  wire aln_narrow_op_e2 = iss_opcode_e2 == RDQ_OP_CVTN;
+  wire aln_cvtn_op_e2 = (aln_d128_src_e2 | aln_d64_src_e2) & aln_narrow_op_e2;
+  wire aln_cvtn_d32_e2 = aln_d64_src_e2 & aln_narrow_op_e2;
   wire aln_target_op_e2 = aln_dec_e2 & (aln_unary_op_e2 | aln_quant_op_e2 | aln_cvtn_op_e2);
 
   wire signed [RDQ_EXP_W-1:0] aln_q0_e2 = op0_exp_e2 - aln_bias_e2;
@@ -346,14 +350,19 @@ module rdq_aln (
   localparam signed [RDQ_EXP_W-1:0] ALN_D128_FLOOR_S = ALN_D128_FLOOR[RDQ_EXP_W-1:0];
   wire signed [RDQ_EXP_W-1:0] aln_floor_e2 = aln_d128_e2 ? ALN_D128_FLOOR_S : ALN_D64_FLOOR_S;
 
-  // Narrowing to decimal64: the coefficient is cut to 16 digits above the
-  // round position, and the decimal64 subnormal position must stay inside
+  // Narrowing: the coefficient is cut to the narrower P digits above the
+  // round position, and the narrower subnormal position must stay inside
   // the window.
-  localparam integer ALN_NARROW_GAP = RDQ_DIG34 - RDQ_DIG16;
-  wire [RDQ_EXP_W-1:0] aln_narrow_cut_e2 = (op0_lzc_e2 < ALN_NARROW_GAP[RDQ_LZC_W-1:0]) ?
-      {{(RDQ_EXP_W - RDQ_LZC_W) {1'b0}}, ALN_NARROW_GAP[RDQ_LZC_W-1:0] - op0_lzc_e2} :
-      {RDQ_EXP_W{1'b0}};
+  localparam integer ALN_NARROW64_GAP = RDQ_DIG34 - RDQ_DIG16;
+  localparam integer ALN_NARROW32_GAP = RDQ_DIG16 - RDQ_DIG7;
+  localparam signed [RDQ_EXP_W-1:0] ALN_D32_FLOOR_S = ALN_D32_FLOOR[RDQ_EXP_W-1:0];
+  wire [RDQ_LZC_W-1:0] aln_narrow_gap_e2 = aln_cvtn_d32_e2 ? ALN_NARROW32_GAP[RDQ_LZC_W-1:0] :
+      ALN_NARROW64_GAP[RDQ_LZC_W-1:0];
+  wire [RDQ_EXP_W-1:0] aln_narrow_cut_e2 = (op0_lzc_e2 < aln_narrow_gap_e2) ?
+      {{(RDQ_EXP_W - RDQ_LZC_W) {1'b0}}, aln_narrow_gap_e2 - op0_lzc_e2} : {RDQ_EXP_W{1'b0}};
   wire signed [RDQ_EXP_W-1:0] aln_narrow_e2 = aln_q0_e2 + aln_narrow_cut_e2;
+  wire signed [RDQ_EXP_W-1:0] aln_narrow_floor_e2 = aln_cvtn_d32_e2 ? ALN_D32_FLOOR_S :
+      ALN_D64_FLOOR_S;
 
   reg signed [RDQ_EXP_W-1:0] aln_target_e2;
   reg signed [RDQ_EXP_W-1:0] aln_source_q_e2;
@@ -369,7 +378,7 @@ module rdq_aln (
       aln_source_q_e2 = aln_q0_e2;
       aln_tpref_e2    = aln_target_e2;
     end else if (aln_cvtn_op_e2) begin
-      aln_target_e2   = (aln_narrow_e2 < ALN_D64_FLOOR_S) ? ALN_D64_FLOOR_S : aln_narrow_e2;
+      aln_target_e2   = (aln_narrow_e2 < aln_narrow_floor_e2) ? aln_narrow_floor_e2 : aln_narrow_e2;
       aln_source_q_e2 = aln_q0_e2;
       aln_tpref_e2    = aln_q0_e2;
     end else if (aln_quant_op_e2) begin
@@ -467,6 +476,23 @@ module rdq_aln (
   wire aln_brint_place_e2 = aln_brint_op_e2 & ~aln_rint_whole_e2 & ~aln_nan0_e2 & ~aln_inf0_e2;
   wire aln_brint_pass_e2 = aln_brint_op_e2 & aln_rint_whole_e2 & ~aln_nan0_e2 & ~aln_inf0_e2;
 
+  // Narrowing to binary64: the significand goes right by 60 bits, so the
+  // binary64 unit lands on bit 30 where the adder rounds. The window exponent
+  // keeps the binary128 offset, and the adder and rounder allow for the 60
+  // bits. Far below the binary64 subnormals the shift grows, which keeps the
+  // subnormal round position inside the window.
+  localparam integer ALN_B64_SIG_BITS = 53;
+  localparam integer ALN_NARROW_BSH = RDQ_BSIG_W - ALN_B64_SIG_BITS;
+  localparam integer ALN_B64_LMIN = 1 - RDQ_B64_BIAS - (ALN_B64_SIG_BITS - 1) - ALN_NARROW_BSH;
+  localparam integer ALN_B64_FLOOR = ALN_OFF_B128 + ALN_B64_LMIN - (RDQ_WIN_W - 1);
+  wire aln_cvtn_b64_e2 = aln_b128_e2 & (iss_opcode_e2 == RDQ_OP_CVTN);
+  wire [RDQ_EXP_W-1:0] aln_narrow_top_e2 = (op0_exp_e2 < ALN_B64_FLOOR[RDQ_EXP_W-1:0]) ?
+      ALN_B64_FLOOR[RDQ_EXP_W-1:0] : op0_exp_e2;
+  wire [RDQ_EXP_W-1:0] aln_narrow_rsh_e2 = aln_narrow_top_e2 - op0_exp_e2 + ALN_NARROW_BSH[RDQ_EXP_W-1:0];
+  wire [ALN_BSH_W-1:0] aln_narrow_ysh_e2 = (|aln_narrow_rsh_e2[RDQ_EXP_W-1:ALN_BSH_W]) ?
+      {ALN_BSH_W{1'b1}} : aln_narrow_rsh_e2[ALN_BSH_W-1:0];
+  wire [RDQ_EXP_W-1:0] aln_narrow_exp_e2 = aln_narrow_top_e2 - ALN_OFF_B128[RDQ_EXP_W-1:0];
+
   // ---------------------------------------------------------------------------
   // Special results of the target operations
   // ---------------------------------------------------------------------------
@@ -539,35 +565,39 @@ module rdq_aln (
   wire aln_ty_e2 = ~aln_tleft_e2 & ~aln_logb_op_e2;
   wire [RDQ_WIN_W-1:0] aln_xwin_sel_e2 = aln_brint_op_e2 ?
       (aln_brint_place_e2 ? {RDQ_WIN_W{1'b0}} : aln_win0_e2) : aln_fromint_op_e2 ?
-      {{(RDQ_WIN_W - ALN_INT_W) {1'b0}}, aln_host_mag_e2} : aln_toint_op_e2 ? {RDQ_WIN_W{1'b0}} :
+      {{(RDQ_WIN_W - ALN_INT_W) {1'b0}}, aln_host_mag_e2} :
+      (aln_toint_op_e2 | aln_cvtn_b64_e2) ? {RDQ_WIN_W{1'b0}} :
       aln_cvtw_op_e2 ? aln_win0_e2 :
       ~aln_target_op_e2 ? aln_xwin_e2 :
       aln_tx_e2 ? aln_win0_e2 : {RDQ_WIN_W{1'b0}};
-  wire [RDQ_WIN_W-1:0] aln_ywin_sel_e2 = (aln_toint_op_e2 | aln_brint_place_e2) ? aln_win0_e2 :
+  wire [RDQ_WIN_W-1:0] aln_ywin_sel_e2 =
+      (aln_toint_op_e2 | aln_brint_place_e2 | aln_cvtn_b64_e2) ? aln_win0_e2 :
       aln_cvtw_op_e2 ? aln_win1_e2 :
       ~aln_target_op_e2 ? aln_ywin_e2 :
       aln_tspec_e2 ? aln_win1_e2 : aln_ty_e2 ? aln_win0_e2 : {RDQ_WIN_W{1'b0}};
   wire [ALN_DSH_W-1:0] aln_xsh_sel_e2 = ~aln_target_op_e2 ? aln_xsh_e2 :
       aln_tleft_e2 ? aln_tlift_e2[ALN_DSH_W-1:0] : {ALN_DSH_W{1'b0}};
   wire [ALN_BSH_W-1:0] aln_ysh_sel_e2 = aln_toint_op_e2 ? aln_int_ysh_e2 :
-      aln_brint_op_e2 ? aln_rint_ysh_e2 :
+      aln_brint_op_e2 ? aln_rint_ysh_e2 : aln_cvtn_b64_e2 ? aln_narrow_ysh_e2 :
       ~aln_target_op_e2 ? aln_ysh_e2 :
       aln_tleft_e2 ? {ALN_BSH_W{1'b0}} : {aln_tsh_e2, 2'b00};
   wire [RDQ_EXP_W-1:0] aln_exp_sel_e2 = aln_toint_op_e2 ? {RDQ_EXP_W{1'b0}} :
-      aln_brint_op_e2 ? aln_rint_exp_e2 :
+      aln_brint_op_e2 ? aln_rint_exp_e2 : aln_cvtn_b64_e2 ? aln_narrow_exp_e2 :
       ~aln_target_op_e2 ? aln_exp_e2 :
       aln_logb_op_e2 ? -ALN_DEC_LOW[RDQ_EXP_W-1:0] : aln_texp_e2;
   wire [RDQ_EXP_W-1:0] aln_pref_sel_e2 = aln_target_op_e2 ? aln_tpref_e2 :
-      aln_toint_op_e2 ? {RDQ_EXP_W{1'b0}} : aln_brint_op_e2 ? aln_rint_top_e2 : aln_pref_e2;
+      (aln_toint_op_e2 | aln_cvtn_b64_e2) ? {RDQ_EXP_W{1'b0}} : aln_brint_op_e2 ? aln_rint_top_e2 :
+      aln_pref_e2;
   wire [ALN_RSH_W-1:0] aln_rsh_sel_e2 = aln_toint_op_e2 ? aln_int_ysh_e2 :
-      aln_brint_op_e2 ? aln_rint_ysh_e2 :
+      aln_brint_op_e2 ? aln_rint_ysh_e2 : aln_cvtn_b64_e2 ? aln_narrow_ysh_e2 :
       aln_target_op_e2 ? {ALN_RSH_W{1'b0}} : aln_rsh_e2;
-  wire aln_sub_sel_e2 = ~aln_target_op_e2 & ~aln_toint_op_e2 & ~aln_brint_op_e2 & aln_sub_e2;
-  wire aln_sign_sel_e2 = (aln_toint_op_e2 | aln_brint_op_e2) ? op0_sign_e2 : ~aln_target_op_e2 ? aln_sign_e2 :
+  wire aln_sub_sel_e2 = ~aln_target_op_e2 & ~aln_toint_op_e2 & ~aln_brint_op_e2 &
+      ~aln_cvtn_b64_e2 & aln_sub_e2;
+  wire aln_sign_sel_e2 = (aln_toint_op_e2 | aln_brint_op_e2 | aln_cvtn_b64_e2) ? op0_sign_e2 : ~aln_target_op_e2 ? aln_sign_e2 :
       aln_logb_op_e2 ? aln_logb_neg_e2 : op0_sign_e2;
 
   wire aln_own_spec_e2 = aln_target_op_e2 | aln_cvtw_op_e2 | aln_toint_op_e2 | aln_fromint_op_e2 |
-      aln_brint_op_e2;
+      aln_brint_op_e2 | aln_cvtn_b64_e2;
   wire aln_spec_sel_e2 = aln_own_spec_e2 & ~aln_fromint_op_e2 ? aln_tspec_e2 :
       ~aln_own_spec_e2 & aln_spec_e2;
   wire [ALN_CLS_W-1:0] aln_spec_class_sel_e2 = aln_own_spec_e2 ? aln_tspec_class_e2 :
@@ -614,6 +644,7 @@ module rdq_aln (
   reg aln_dz_e3;
   reg aln_cvtw_e3;
   reg aln_cvtn_e3;
+  reg aln_cvtn_d32_e3;
   reg aln_fromint_e3;
   reg aln_bpass_e3;
   reg [ALN_DSH_W-1:0] aln_lzc0_e3;
@@ -642,6 +673,7 @@ module rdq_aln (
       aln_swap_e3 <= aln_swap_e2 & ~aln_cvtw_op_e2 & ~aln_fromint_op_e2 & ~aln_brint_op_e2;
       aln_cvtw_e3 <= aln_cvtw_op_e2;
       aln_cvtn_e3 <= aln_cvtn_op_e2;
+      aln_cvtn_d32_e3 <= aln_cvtn_d32_e2;
       aln_lzc0_e3 <= aln_fromint_op_e2 ? aln_host_lzc_e2[ALN_DSH_W-1:0] : op0_lzc_e2[ALN_DSH_W-1:0];
       aln_fromint_e3 <= aln_fromint_op_e2;
       aln_bpass_e3 <= aln_brint_pass_e2;
@@ -694,11 +726,14 @@ module rdq_aln (
   // ---------------------------------------------------------------------------
   // NaN payload
   // ---------------------------------------------------------------------------
-  // A narrowed NaN keeps its payload only when it fits in 15 digits.
+  // A narrowed NaN keeps its payload only when it fits in P - 1 digits of
+  // the narrower format.
   localparam integer ALN_PAY64_W = 4 * (RDQ_DIG16 - 1);
+  localparam integer ALN_PAY32_W = 4 * (RDQ_DIG7 - 1);
   wire [RDQ_COEF_W-1:0] aln_pay_win_e3 = aln_pay_from_y_e3 ?
       aln_ywin_e3[RDQ_WIN_W-1:ALN_DEC_PAD] : aln_xwin_e3[RDQ_WIN_W-1:ALN_DEC_PAD];
-  wire aln_pay_cut_e3 = aln_cvtn_e3 & (|aln_pay_win_e3[RDQ_COEF_W-1:ALN_PAY64_W]);
+  wire aln_pay_cut_e3 = aln_cvtn_e3 & (aln_cvtn_d32_e3 ?
+      (|aln_pay_win_e3[RDQ_COEF_W-1:ALN_PAY32_W]) : (|aln_pay_win_e3[RDQ_COEF_W-1:ALN_PAY64_W]));
   wire [RDQ_COEF_W-1:0] aln_pay_e3 = (~aln_spec_nan_e3 | aln_pay_cut_e3) ? {RDQ_COEF_W{1'b0}} :
       aln_pay_win_e3;
 

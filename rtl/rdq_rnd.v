@@ -76,6 +76,23 @@ module rdq_rnd (
   localparam integer RND_B128_INF_VALUE = RDQ_B128_EMAXB + 1;
   localparam [RDQ_EXP_W-1:0] RND_B128_INF = RND_B128_INF_VALUE[RDQ_EXP_W-1:0];
 
+  // Binary64 from narrowing: exponents keep the binary128 bias, which
+  // differs from the binary64 one by 15 x 1024, so the field is the low 11
+  // bits with bit 10 inverted. Its largest finite value has the same low
+  // 11 bits as the binary128 one.
+  localparam integer RND_B64_SIG_W = 53;
+  localparam integer RND_B64_EMAX_VALUE = RDQ_B64_EMAXB + RDQ_B128_BIAS - RDQ_B64_BIAS;
+  localparam [RDQ_EXP_W-1:0] RND_B64_EMAX = RND_B64_EMAX_VALUE[RDQ_EXP_W-1:0];
+  localparam integer RND_B64_FLIP_BIT = 10;
+
+  // Result precisions
+  localparam integer RND_TOPS = 5;
+  localparam integer RND_TOP_D128 = 0;
+  localparam integer RND_TOP_D64 = 1;
+  localparam integer RND_TOP_D32 = 2;
+  localparam integer RND_TOP_B128 = 3;
+  localparam integer RND_TOP_B64 = 4;
+
   // Decimal exponent limits as q
   localparam integer RND_D128_QMAX_VALUE = RDQ_D128_QMAX;
   localparam [RDQ_EXP_W-1:0] RND_D128_QMAX = RND_D128_QMAX_VALUE[RDQ_EXP_W-1:0];
@@ -85,6 +102,12 @@ module rdq_rnd (
   localparam [RDQ_EXP_W-1:0] RND_D128_QMIN = RND_D128_QMIN_VALUE[RDQ_EXP_W-1:0];
   localparam integer RND_D64_QMIN_VALUE = -RDQ_D64_BIAS;
   localparam [RDQ_EXP_W-1:0] RND_D64_QMIN = RND_D64_QMIN_VALUE[RDQ_EXP_W-1:0];
+  localparam integer RND_D32_QMAX_VALUE = RDQ_D32_QMAX;
+  localparam [RDQ_EXP_W-1:0] RND_D32_QMAX = RND_D32_QMAX_VALUE[RDQ_EXP_W-1:0];
+  localparam integer RND_D32_QMIN_VALUE = -RDQ_D32_BIAS;
+  localparam [RDQ_EXP_W-1:0] RND_D32_QMIN = RND_D32_QMIN_VALUE[RDQ_EXP_W-1:0];
+  localparam integer RND_D32_BIAS_VALUE = RDQ_D32_BIAS;
+  localparam [RDQ_EXP_W-1:0] RND_D32_BIAS = RND_D32_BIAS_VALUE[RDQ_EXP_W-1:0];
   localparam integer RND_D128_BIAS_VALUE = RDQ_D128_BIAS;
   localparam [RDQ_EXP_W-1:0] RND_D128_BIAS = RND_D128_BIAS_VALUE[RDQ_EXP_W-1:0];
   localparam integer RND_D64_BIAS_VALUE = RDQ_D64_BIAS;
@@ -95,15 +118,22 @@ module rdq_rnd (
   localparam integer RND_D64_QMAX_B_VALUE = RDQ_D64_QMAX + RDQ_D64_BIAS;
   localparam [RDQ_EXP_W-1:0] RND_D128_QMAX_B = RND_D128_QMAX_B_VALUE[RDQ_EXP_W-1:0];
   localparam [RDQ_EXP_W-1:0] RND_D64_QMAX_B = RND_D64_QMAX_B_VALUE[RDQ_EXP_W-1:0];
+  localparam integer RND_D32_QMAX_B_VALUE = RDQ_D32_QMAX + RDQ_D32_BIAS;
+  localparam [RDQ_EXP_W-1:0] RND_D32_QMAX_B = RND_D32_QMAX_B_VALUE[RDQ_EXP_W-1:0];
 
   // Coefficient span above the round position
   localparam integer RND_SPAN_D128_VALUE = RDQ_DIG34 - 1;
   localparam integer RND_SPAN_D64_VALUE = RDQ_DIG16 - 1;
   localparam integer RND_SPAN_B128_VALUE = RDQ_BSIG_W - 1;
+  localparam integer RND_SPAN_D32_VALUE = RDQ_DIG7 - 1;
+  localparam integer RND_SPAN_B64_VALUE = RND_B64_SIG_W - 1;
 
-  // Digits of decimal64 above its coefficient in the 34-digit field
+  // Digits of decimal64 and decimal32 above the coefficient in the 34-digit
+  // field
   localparam integer RND_D64_GAP_VALUE = RDQ_DIG34 - RDQ_DIG16;
   localparam [RND_CNT_W-1:0] RND_D64_GAP = RND_D64_GAP_VALUE[RND_CNT_W-1:0];
+  localparam integer RND_D32_GAP_VALUE = RDQ_DIG34 - RDQ_DIG7;
+  localparam [RND_CNT_W-1:0] RND_D32_GAP = RND_D32_GAP_VALUE[RND_CNT_W-1:0];
 
   // ---------------------------------------------------------------------------
   // Ports
@@ -208,7 +238,7 @@ module rdq_rnd (
   end
 
   wire rnd_dec_e6 = ~rnd_int_e6 & ((iss_format_e6 == RDQ_FMT_D64) | (iss_format_e6 == RDQ_FMT_D128));
-  // Narrowing from decimal128 rounds with the decimal64 parameters
+  // Narrowing rounds with the parameters of the narrower format
   reg rnd_cvtn_e6;
 
   always @* begin
@@ -219,6 +249,17 @@ module rdq_rnd (
   end
 
   wire rnd_d128_e6 = (iss_format_e6 == RDQ_FMT_D128) & ~rnd_cvtn_e6;
+  wire rnd_d32_e6 = (iss_format_e6 == RDQ_FMT_D64) & rnd_cvtn_e6;
+  wire rnd_b64_e6 = (iss_format_e6 == RDQ_FMT_B128) & rnd_cvtn_e6;
+
+  // One-hot result precision for the E7 carry and its power of the radix
+  wire [RND_TOPS-1:0] rnd_top_e6;
+
+  assign rnd_top_e6[RND_TOP_D128] = rnd_dec_e6 & rnd_d128_e6;
+  assign rnd_top_e6[RND_TOP_D64]  = rnd_dec_e6 & ~rnd_d128_e6 & ~rnd_d32_e6;
+  assign rnd_top_e6[RND_TOP_D32]  = rnd_dec_e6 & rnd_d32_e6;
+  assign rnd_top_e6[RND_TOP_B128] = ~rnd_dec_e6 & ~rnd_b64_e6;
+  assign rnd_top_e6[RND_TOP_B64]  = ~rnd_dec_e6 & rnd_b64_e6;
   wire rnd_swap_e6 = add_sub_e6 & ~add_cout_e6;
   wire [RDQ_WIN_W-1:0] rnd_hw_e6 = rnd_swap_e6 ? add_hc_e6 : (add_cin_e6 ? add_h1_e6 : add_h0_e6);
   wire rnd_hcarry_e6 = ~add_sub_e6 & (add_cin_e6 ? add_cout1_e6 : add_cout_e6);
@@ -281,7 +322,9 @@ module rdq_rnd (
 
       wire dec_above_d128;
       wire dec_above_d64;
+      wire dec_above_d32;
       wire bin_above;
+      wire bin_above_b64;
 
       assign rnd_below_l_e6[bit_index] = win[2];
       assign rnd_below_j_e6[bit_index] = win[3];
@@ -302,14 +345,25 @@ module rdq_rnd (
       end else begin : g_d64_below
         assign dec_above_d64 = 1'b0;
       end
+      if (DIGIT_POS > RND_SPAN_D32_VALUE) begin : g_d32_above
+        assign dec_above_d32 = ~rnd_dtherm_e6[DIGIT_POS-RND_SPAN_D32_VALUE+1];
+      end else begin : g_d32_below
+        assign dec_above_d32 = 1'b0;
+      end
       if (bit_index > RND_SPAN_B128_VALUE) begin : g_bin_above
         assign bin_above = ~rnd_btherm_e6[bit_index-RND_SPAN_B128_VALUE+1];
       end else begin : g_bin_below
         assign bin_above = 1'b0;
       end
+      if (bit_index > RND_SPAN_B64_VALUE) begin : g_b64_above
+        assign bin_above_b64 = ~rnd_btherm_e6[bit_index-RND_SPAN_B64_VALUE+1];
+      end else begin : g_b64_below
+        assign bin_above_b64 = 1'b0;
+      end
 
       assign rnd_above_e6[bit_index] = rnd_dec_e6 ?
-          (rnd_d128_e6 ? dec_above_d128 : dec_above_d64) : bin_above;
+          (rnd_d128_e6 ? dec_above_d128 : rnd_d32_e6 ? dec_above_d32 : dec_above_d64) :
+          (rnd_b64_e6 ? bin_above_b64 : bin_above);
 
       // Low part of the selected sum when the exact part below l is zero
       assign rnd_lowref_e6[bit_index] =
@@ -434,16 +488,28 @@ module rdq_rnd (
   // Decimal checks the exact value (before rounding): U = T - k below
   // 10^(P-1). Binary checks after rounding, so a result that rounds up to
   // 2^emin is still tiny unless rounding one bit lower reaches it too.
-  wire [RND_DIG_BITS-1:0] rnd_top_dig_e6 = rnd_d128_e6 ?
-      rnd_t_pred_e6[RDQ_DIG34*4-1-:RND_DIG_BITS] : rnd_t_pred_e6[RDQ_DIG16*4-1-:RND_DIG_BITS];
-  wire rnd_rest_zero_e6 = rnd_d128_e6 ? ~|rnd_t_pred_e6[RDQ_DIG34*4-5:0] :
-      ~|rnd_t_pred_e6[RDQ_DIG16*4-5:0];
-  wire rnd_dec_small_e6 = (rnd_top_dig_e6 == 4'd0) |
-      (rnd_k_e6 & (rnd_top_dig_e6 == 4'd1) & rnd_rest_zero_e6);
-  wire rnd_bin_small_e6 = ~rnd_t_pred_e6[RDQ_BSIG_W-1] |
-      (rnd_k_e6 & ~|rnd_t_pred_e6[RDQ_BSIG_W-2:0]);
-  wire rnd_tiny_cand_e6 = add_lmin_e6 & ~rnd_alt_e6 &
-      (rnd_dec_e6 ? rnd_dec_small_e6 : rnd_bin_small_e6);
+  // Each precision is checked on its own and the one-hot select comes last.
+  wire [RND_TOPS-1:0] rnd_small_e6;
+
+  genvar top;
+  generate
+    for (top = 0; top < RND_TOPS; top = top + 1) begin : g_small
+      localparam DEC = (top == RND_TOP_D128) || (top == RND_TOP_D64) || (top == RND_TOP_D32);
+      localparam integer HIGH = (top == RND_TOP_D128) ? 4 * RDQ_DIG34 :
+          (top == RND_TOP_D64) ? 4 * RDQ_DIG16 : (top == RND_TOP_D32) ? 4 * RDQ_DIG7 :
+          (top == RND_TOP_B128) ? RDQ_BSIG_W : RND_B64_SIG_W;
+      localparam integer LEAD_W = DEC ? RND_DIG_BITS : 1;
+      localparam [LEAD_W-1:0] LEAD_ONE = 1;
+
+      wire [LEAD_W-1:0] lead = rnd_t_pred_e6[HIGH-1-:LEAD_W];
+      wire rest_zero = ~|rnd_t_pred_e6[HIGH-LEAD_W-1:0];
+
+      assign rnd_small_e6[top] = (lead == {LEAD_W{1'b0}}) |
+          (rnd_k_e6 & (lead == LEAD_ONE) & rest_zero);
+    end
+  endgenerate
+
+  wire rnd_tiny_cand_e6 = add_lmin_e6 & ~rnd_alt_e6 & (|(rnd_small_e6 & rnd_top_e6));
 
   // Binary: exact bit j and the decision one bit lower
   wire rnd_fine_plain_e6 = ~rnd_mode_away_e6 | add_cextra_e6;
@@ -478,9 +544,19 @@ module rdq_rnd (
       (rnd_dec_e6 ? {RDQ_EXP_W{1'b0}} : RND_B128_TOFF);
   wire [RDQ_EXP_W-1:0] rnd_exp_n_e6 = rnd_base_e6 - rnd_ncnt_ext_e6;
 
-  wire [RDQ_EXP_W-1:0] rnd_qmax_e6 = rnd_d128_e6 ? RND_D128_QMAX : RND_D64_QMAX;
-  wire [RDQ_EXP_W-1:0] rnd_qmin_e6 = rnd_d128_e6 ? RND_D128_QMIN : RND_D64_QMIN;
-  wire [RDQ_EXP_W-1:0] rnd_bias_e6 = rnd_d128_e6 ? RND_D128_BIAS : RND_D64_BIAS;
+  wire [RDQ_EXP_W-1:0] rnd_qmax_e6 = rnd_d128_e6 ? RND_D128_QMAX :
+      rnd_d32_e6 ? RND_D32_QMAX : RND_D64_QMAX;
+  wire [RDQ_EXP_W-1:0] rnd_qmin_e6 = rnd_d128_e6 ? RND_D128_QMIN :
+      rnd_d32_e6 ? RND_D32_QMIN : RND_D64_QMIN;
+  wire [RDQ_EXP_W-1:0] rnd_bias_e6 = rnd_d128_e6 ? RND_D128_BIAS :
+      rnd_d32_e6 ? RND_D32_BIAS : RND_D64_BIAS;
+  wire [RDQ_EXP_W-1:0] rnd_qmax_b_e6 = rnd_d128_e6 ? RND_D128_QMAX_B :
+      rnd_d32_e6 ? RND_D32_QMAX_B : RND_D64_QMAX_B;
+  // The binary exponent candidates leave as binary64 fields when narrowing
+  wire [RDQ_EXP_W-1:0] rnd_bin_flip_e6 = {
+    {(RDQ_EXP_W - RND_B64_FLIP_BIT - 1) {1'b0}}, rnd_b64_e6, {RND_B64_FLIP_BIT{1'b0}}
+  };
+  wire signed [RDQ_EXP_W-1:0] rnd_bmax_s_e6 = rnd_b64_e6 ? RND_B64_EMAX : RND_B128_EMAX;
   wire signed [RDQ_EXP_W-1:0] rnd_qmax_s_e6 = rnd_qmax_e6;
   wire signed [RDQ_EXP_W-1:0] rnd_qmin_s_e6 = rnd_qmin_e6;
 
@@ -507,24 +583,32 @@ module rdq_rnd (
       localparam integer BIN_OFF_VALUE = RND_B128_TOFF_VALUE + cand;
       localparam [RDQ_EXP_W-1:0] DEC_OFF = cand;
       localparam [RDQ_EXP_W-1:0] BIN_OFF = BIN_OFF_VALUE[RDQ_EXP_W-1:0];
+      localparam integer D128_BOFF_VALUE = RDQ_D128_BIAS + cand;
+      localparam integer D64_BOFF_VALUE = RDQ_D64_BIAS + cand;
+      localparam integer D32_BOFF_VALUE = RDQ_D32_BIAS + cand;
+      localparam [RDQ_EXP_W-1:0] D128_BOFF = D128_BOFF_VALUE[RDQ_EXP_W-1:0];
+      localparam [RDQ_EXP_W-1:0] D64_BOFF = D64_BOFF_VALUE[RDQ_EXP_W-1:0];
+      localparam [RDQ_EXP_W-1:0] D32_BOFF = D32_BOFF_VALUE[RDQ_EXP_W-1:0];
 
       wire [RDQ_EXP_W-1:0] exp = add_exp_e6 + rnd_lpos_ext_e6 + (rnd_dec_e6 ? DEC_OFF : BIN_OFF);
+
+      // Biased q formed beside the limit checks, not after the clamp
+      wire [RDQ_EXP_W-1:0] boff = rnd_d128_e6 ? D128_BOFF : rnd_d32_e6 ? D32_BOFF : D64_BOFF;
+      wire [RDQ_EXP_W-1:0] biased = add_exp_e6 + rnd_lpos_ext_e6 + boff;
       wire signed [RDQ_EXP_W-1:0] exp_s = exp;
       wire high = exp_s > rnd_qmax_s_e6;
       wire [RDQ_EXP_W-1:0] fold = exp - rnd_qmax_e6;
 
-      assign rnd_cand_exp_e6[cand*RDQ_EXP_W+:RDQ_EXP_W] = exp;
+      assign rnd_cand_exp_e6[cand*RDQ_EXP_W+:RDQ_EXP_W] = exp ^ rnd_bin_flip_e6;
       assign rnd_cand_high_e6[cand] = high;
       assign rnd_cand_fold_hz_e6[cand] = fold[RDQ_EXP_W-1:RND_CNT_W] == {(RDQ_EXP_W - RND_CNT_W) {1'b0}};
       assign rnd_cand_fold_lo_e6[cand*RND_CNT_W+:RND_CNT_W] = fold[RND_CNT_W-1:0];
       if (cand < 2) begin : g_zero
-        wire [RDQ_EXP_W-1:0] clamp = high ? rnd_qmax_e6 :
-            (exp_s < rnd_qmin_s_e6) ? rnd_qmin_e6 : exp;
-
-        assign rnd_cand_qz_e6[cand*RDQ_EXP_W+:RDQ_EXP_W] = clamp + rnd_bias_e6;
+        assign rnd_cand_qz_e6[cand*RDQ_EXP_W+:RDQ_EXP_W] = high ? rnd_qmax_b_e6 :
+            (exp_s < rnd_qmin_s_e6) ? {RDQ_EXP_W{1'b0}} : biased;
       end
-      assign rnd_cand_qnz_e6[cand*RDQ_EXP_W+:RDQ_EXP_W] = (high ? rnd_qmax_e6 : exp) + rnd_bias_e6;
-      assign rnd_cand_bof_e6[cand] = exp_s > $signed(RND_B128_EMAX);
+      assign rnd_cand_qnz_e6[cand*RDQ_EXP_W+:RDQ_EXP_W] = high ? rnd_qmax_b_e6 : biased;
+      assign rnd_cand_bof_e6[cand] = exp_s > rnd_bmax_s_e6;
     end
   endgenerate
 
@@ -540,11 +624,6 @@ module rdq_rnd (
   wire [2*RDQ_EXP_W-1:0] rnd_qnz_e6 = rnd_alt_e6 ? rnd_cand_qnz_e6[RDQ_EXP_W+:2*RDQ_EXP_W] :
       rnd_cand_qnz_e6[0+:2*RDQ_EXP_W];
   wire [1:0] rnd_bof_e6 = rnd_alt_e6 ? rnd_cand_bof_e6[2:1] : rnd_cand_bof_e6[1:0];
-
-  // A zero result never carries, so its exponent needs no c1 copy. An exact
-  // zero takes the preferred exponent instead.
-  wire [RDQ_EXP_W-1:0] rnd_qz_e6 = rnd_alt_e6 ? rnd_cand_qz_e6[RDQ_EXP_W+:RDQ_EXP_W] :
-      rnd_cand_qz_e6[0+:RDQ_EXP_W];
 
   // ---------------------------------------------------------------------------
   // Binary round to integral
@@ -578,7 +657,8 @@ module rdq_rnd (
   reg [1:0] rnd_fold_hz_e7;
   reg [2*RND_CNT_W-1:0] rnd_fold_lo_e7;
   reg [2*RDQ_EXP_W-1:0] rnd_qnz_e7;
-  reg [RDQ_EXP_W-1:0] rnd_qz_e7;
+  reg [2*RDQ_EXP_W-1:0] rnd_qz_e7;
+  reg rnd_alt_e7;
   reg [1:0] rnd_bof_e7;
   reg [RDQ_EXP_W-1:0] rnd_pref_q_e7;
   reg [RDQ_EXP_W-1:0] rnd_exp_n_e7;
@@ -589,6 +669,8 @@ module rdq_rnd (
   reg rnd_brint_e7;
   reg rnd_dec_e7;
   reg rnd_d128_e7;
+  reg rnd_d32_e7;
+  reg [RND_TOPS-1:0] rnd_top_e7;
   reg rnd_inc_e7;
   reg rnd_clr_e7;
   reg rnd_inexact_e7;
@@ -613,7 +695,8 @@ module rdq_rnd (
     rnd_fold_hz_e7  <= rnd_fold_hz_e6;
     rnd_fold_lo_e7  <= rnd_fold_lo_e6;
     rnd_qnz_e7      <= rnd_qnz_e6;
-    rnd_qz_e7       <= rnd_qz_e6;
+    rnd_qz_e7       <= rnd_cand_qz_e6;
+    rnd_alt_e7      <= rnd_alt_e6;
     rnd_bof_e7      <= rnd_bof_e6;
     rnd_pref_q_e7   <= rnd_pref_q_e6;
     rnd_exp_n_e7    <= rnd_exp_n_e6;
@@ -628,6 +711,8 @@ module rdq_rnd (
     if (!rst_n) begin
       rnd_dec_e7        <= 1'b0;
       rnd_d128_e7       <= 1'b0;
+      rnd_d32_e7        <= 1'b0;
+      rnd_top_e7        <= {RND_TOPS{1'b0}};
       rnd_inc_e7        <= 1'b0;
       rnd_clr_e7        <= 1'b0;
       rnd_inexact_e7    <= 1'b0;
@@ -645,6 +730,8 @@ module rdq_rnd (
     end else begin
       rnd_dec_e7        <= rnd_dec_e6;
       rnd_d128_e7       <= rnd_d128_e6;
+      rnd_d32_e7        <= rnd_d32_e6;
+      rnd_top_e7        <= rnd_top_e6;
       rnd_inc_e7        <= rnd_inc_e6;
       rnd_clr_e7        <= rnd_clr_e6;
       rnd_inexact_e7    <= rnd_inexact_e6;
@@ -689,16 +776,21 @@ module rdq_rnd (
 
   wire [RDQ_COEF_W-1:0] rnd_r_e7 = {rnd_sum_e7[RDQ_COEF_W-1:1], rnd_sum_e7[0] & ~rnd_clr_e7};
 
-  // Carry to P+1 digits or 114 bits: the coefficient becomes 10^(P-1) or
-  // 2^112 and the exponent goes up by one.
+  // Carry to P+1 digits or p+1 bits: the coefficient becomes 10^(P-1) or
+  // 2^(p-1) and the exponent goes up by one.
   wire rnd_over_d64_e7 = rnd_r_e7[RDQ_DIG16*4+:RND_DIG_BITS] != 4'd0;
-  wire rnd_rcarry_e7 = rnd_dec_e7 ? (rnd_d128_e7 ? rnd_sum_cout_e7 : rnd_over_d64_e7) :
-      rnd_r_e7[RDQ_BSIG_W];
+  wire rnd_over_d32_e7 = rnd_r_e7[RDQ_DIG7*4+:RND_DIG_BITS] != 4'd0;
+  wire rnd_rcarry_e7 = (rnd_top_e7[RND_TOP_D128] & rnd_sum_cout_e7) |
+      (rnd_top_e7[RND_TOP_D64] & rnd_over_d64_e7) | (rnd_top_e7[RND_TOP_D32] & rnd_over_d32_e7) |
+      (rnd_top_e7[RND_TOP_B128] & rnd_r_e7[RDQ_BSIG_W]) |
+      (rnd_top_e7[RND_TOP_B64] & rnd_r_e7[RND_B64_SIG_W]);
 
-  wire [RDQ_COEF_W-1:0] rnd_one_top_e7 = rnd_dec_e7 ?
-      (rnd_d128_e7 ? {4'd1, {(RDQ_DIG34 - 1) * 4{1'b0}}} :
-       {{(RDQ_DIG34 - RDQ_DIG16) * 4{1'b0}}, 4'd1, {(RDQ_DIG16 - 1) * 4{1'b0}}}) :
-      {{(RDQ_COEF_W - RDQ_BSIG_W) {1'b0}}, 1'b1, {(RDQ_BSIG_W - 1) {1'b0}}};
+  wire [RDQ_COEF_W-1:0] rnd_one_top_e7 =
+      ({{(RDQ_COEF_W - 1) {1'b0}}, rnd_top_e7[RND_TOP_D128]} << (4 * (RDQ_DIG34 - 1))) |
+      ({{(RDQ_COEF_W - 1) {1'b0}}, rnd_top_e7[RND_TOP_D64]} << (4 * (RDQ_DIG16 - 1))) |
+      ({{(RDQ_COEF_W - 1) {1'b0}}, rnd_top_e7[RND_TOP_D32]} << (4 * (RDQ_DIG7 - 1))) |
+      ({{(RDQ_COEF_W - 1) {1'b0}}, rnd_top_e7[RND_TOP_B128]} << (RDQ_BSIG_W - 1)) |
+      ({{(RDQ_COEF_W - 1) {1'b0}}, rnd_top_e7[RND_TOP_B64]} << (RND_B64_SIG_W - 1));
   wire [RDQ_COEF_W-1:0] rnd_coef_r_e7 = rnd_rcarry_e7 ? rnd_one_top_e7 : rnd_r_e7;
 
   // ---------------------------------------------------------------------------
@@ -713,7 +805,8 @@ module rdq_rnd (
   // ---------------------------------------------------------------------------
   // Decimal result
   // ---------------------------------------------------------------------------
-  wire [RDQ_EXP_W-1:0] rnd_qmax_b_e7 = rnd_d128_e7 ? RND_D128_QMAX_B : RND_D64_QMAX_B;
+  wire [RDQ_EXP_W-1:0] rnd_qmax_b_e7 = rnd_d128_e7 ? RND_D128_QMAX_B :
+      rnd_d32_e7 ? RND_D32_QMAX_B : RND_D64_QMAX_B;
 
   // The count runs on the incremented sum beside the carry select. After a
   // carry the coefficient is 10^(P-1), which leaves no room.
@@ -734,7 +827,8 @@ module rdq_rnd (
 
   // Fold-down: pad with zeros to bring q down to qmax when the coefficient
   // still fits in P digits, else overflow.
-  wire [RND_CNT_W-1:0] rnd_room_e7 = rnd_lzc34_e7 - (rnd_d128_e7 ? {RND_CNT_W{1'b0}} : RND_D64_GAP);
+  wire [RND_CNT_W-1:0] rnd_room_e7 = rnd_lzc34_e7 - (rnd_d128_e7 ? {RND_CNT_W{1'b0}} :
+      rnd_d32_e7 ? RND_D32_GAP : RND_D64_GAP);
   wire [RND_CNT_W-1:0] rnd_fold_lo_c0_e7 = rnd_fold_lo_e7[0+:RND_CNT_W];
   wire [RND_CNT_W-1:0] rnd_fold_lo_c1_e7 = rnd_fold_lo_e7[RND_CNT_W+:RND_CNT_W];
   wire rnd_fold_ok_c0_e7 = rnd_fold_hz_e7[0] & (rnd_fold_lo_c0_e7 <= rnd_room_e7);
@@ -748,12 +842,19 @@ module rdq_rnd (
       rnd_r_e7 << rnd_fold_sh_c0_e7;
   wire rnd_dec_of_e7 = ~rnd_zero_r_e7 & rnd_dec_high_e7 & ~rnd_fold_ok_e7;
 
-  wire [RDQ_EXP_W-1:0] rnd_zero_exp_e7 = rnd_inexact_e7 ? rnd_qz_e7 : rnd_pref_q_e7;
+  // A zero result never carries, so its exponent needs no c1 copy. An exact
+  // zero takes the preferred exponent instead. Both alt candidates are
+  // registered and alt picks here, because alt is the latest E6 signal and
+  // the clamp behind it was the worst path of E6.
+  wire [RDQ_EXP_W-1:0] rnd_qz_sel_e7 = rnd_alt_e7 ? rnd_qz_e7[RDQ_EXP_W+:RDQ_EXP_W] :
+      rnd_qz_e7[0+:RDQ_EXP_W];
+  wire [RDQ_EXP_W-1:0] rnd_zero_exp_e7 = rnd_inexact_e7 ? rnd_qz_sel_e7 : rnd_pref_q_e7;
   wire [RDQ_EXP_W-1:0] rnd_dec_exp_e7 = rnd_zero_r_e7 ? rnd_zero_exp_e7 :
       (rnd_rcarry_e7 ? rnd_qnz_e7[RDQ_EXP_W+:RDQ_EXP_W] : rnd_qnz_e7[0+:RDQ_EXP_W]);
   wire [RDQ_COEF_W-1:0] rnd_dec_coef_e7 = (rnd_dec_high_e7 & ~rnd_zero_r_e7) ? rnd_coef_fold_e7 :
       rnd_coef_r_e7;
-  wire [RDQ_COEF_W-1:0] rnd_dec_max_e7 = rnd_d128_e7 ? {RDQ_DIG34{4'd9}} :
+  wire [RDQ_COEF_W-1:0] rnd_dec_max_e7 = rnd_d128_e7 ? {RDQ_DIG34{4'd9}} : rnd_d32_e7 ?
+      {{(RDQ_DIG34 - RDQ_DIG7) * 4{1'b0}}, {RDQ_DIG7{4'd9}}} :
       {{(RDQ_DIG34 - RDQ_DIG16) * 4{1'b0}}, {RDQ_DIG16{4'd9}}};
 
   // ---------------------------------------------------------------------------
@@ -761,7 +862,10 @@ module rdq_rnd (
   // ---------------------------------------------------------------------------
   wire rnd_bin_high_e7 = rnd_rcarry_e7 ? rnd_bof_e7[1] : rnd_bof_e7[0];
   wire rnd_bin_of_e7 = ~rnd_use_norm_e7 & ~rnd_zero_r_e7 & rnd_bin_high_e7;
-  wire rnd_bin_sub_e7 = ~rnd_coef_r_e7[RDQ_BSIG_W-1];
+  // A carry leaves the top bit set, so the format select runs beside it
+  wire rnd_bin_top_e7 = rnd_rcarry_e7 | (rnd_top_e7[RND_TOP_B64] & rnd_r_e7[RND_B64_SIG_W-1]) |
+      (~rnd_top_e7[RND_TOP_B64] & rnd_r_e7[RDQ_BSIG_W-1]);
+  wire rnd_bin_sub_e7 = ~rnd_bin_top_e7;
   wire [RDQ_EXP_W-1:0] rnd_bin_field_e7 = rnd_bin_sub_e7 ? {RDQ_EXP_W{1'b0}} :
       (rnd_rcarry_e7 ? rnd_exp_c1_e7 : rnd_exp_c0_e7);
 
@@ -774,7 +878,7 @@ module rdq_rnd (
   wire [RDQ_EXP_W-1:0] rnd_norm_field_e7 = rnd_tn_fix_e7[RDQ_BSIG_W-1] ? rnd_en_fix_e7 :
       {RDQ_EXP_W{1'b0}};
 
-  wire rnd_bin_tiny_e7 = rnd_tiny_cand_e7 & ~(rnd_coef_r_e7[RDQ_BSIG_W-1] & rnd_fine_reach_e7);
+  wire rnd_bin_tiny_e7 = rnd_tiny_cand_e7 & ~(rnd_bin_top_e7 & rnd_fine_reach_e7);
 
   // ---------------------------------------------------------------------------
   // Result select

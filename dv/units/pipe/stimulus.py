@@ -184,6 +184,69 @@ def bin_partner(rng, fmt, word):
     return bin_operand(rng, fmt)
 
 
+# -----------------------------------------------------------------------------
+# Narrowing
+# -----------------------------------------------------------------------------
+NARROW_TARGET = {defs.FMT_D64: defs.FMT_D32, defs.FMT_D128: defs.FMT_D64,
+                 defs.FMT_B128: defs.FMT_B64}
+
+
+def dec_narrow(rng, fmt, narrow):
+    """A finite value near the edges of the narrower range: overflow and
+    fold-down near qmax, subnormals and underflow to zero near qmin, and
+    halfway cases at the narrower precision."""
+    if rng.random() < 0.15:
+        return dec_special(rng, fmt, rng.choice((QNAN, SNAN)), rng.getrandbits(1))
+    count = rng.randint(1, fmt.digits)
+    coef = dec_digits(rng, count)
+    if rng.random() < 0.3 and count > narrow.digits:
+        # a tie or a near tie below the narrower precision
+        cut = count - narrow.digits
+        tail = rng.choice((5 * 10 ** (cut - 1), 5 * 10 ** (cut - 1) - 1, 5 * 10 ** (cut - 1) + 1))
+        coef = coef - coef % 10 ** cut + tail
+    if rng.random() < 0.1:
+        coef = 10 ** count - 1
+    length = len(str(coef))
+    pick = rng.random()
+    if pick < 0.35:
+        # top of the narrower range
+        exponent = narrow.qmax + narrow.digits - length + rng.randint(-narrow.digits - 2, 3)
+    elif pick < 0.8:
+        # bottom of the narrower range
+        exponent = narrow.qmin - length + rng.randint(-3, narrow.digits + 3)
+    else:
+        exponent = rng.randint(narrow.qmin - length - 2, narrow.qmax + 2)
+    exponent = max(fmt.qmin, min(fmt.qmax, exponent))
+    word = encode(fmt, DecRecord(FINITE, rng.getrandbits(1), coef, exponent))
+    return scramble_declets(rng, fmt, word) if rng.random() < 0.3 else word
+
+
+def bin_narrow(rng):
+    """A binary128 value near the edges of binary64: overflow, subnormals,
+    underflow to zero and halfway cases at 53 bits."""
+    fmt = defs.FMT_B128
+    fraction = bin_fraction(rng, 112)
+    if rng.random() < 0.3:
+        # halfway or next to it below the binary64 precision
+        low = (1 << 59) + rng.choice((0, 0, -1, 1))
+        fraction = (fraction >> 60 << 60) | low
+    pick = rng.random()
+    base = 16383 - 1023
+    if pick < 0.3:
+        field = 16383 + 1023 + rng.randint(-2, 2)
+    elif pick < 0.75:
+        field = base + rng.randint(-56, 3)
+    else:
+        field = base + rng.randint(-120, 2100)
+    return bin_word(fmt, rng.getrandbits(1), field, fraction)
+
+
+def narrow_operand(rng, fmt):
+    if fmt == defs.FMT_B128:
+        return bin_narrow(rng)
+    return dec_narrow(rng, DEC_FORMATS[fmt], DEC_FORMATS[NARROW_TARGET[fmt]])
+
+
 def operand(rng, fmt, kind=None):
     if fmt in DEC_FORMATS:
         return dec_operand(rng, DEC_FORMATS[fmt], kind)

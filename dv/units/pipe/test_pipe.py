@@ -51,7 +51,7 @@ BUILT = {
     defs.OP_SCALEB: DEC_FMTS,
     defs.OP_LOGB: DEC_FMTS,
     defs.OP_CVTW: (defs.FMT_D32, defs.FMT_D64, defs.FMT_B64),
-    defs.OP_CVTN: (defs.FMT_D128,),
+    defs.OP_CVTN: (defs.FMT_D64, defs.FMT_D128, defs.FMT_B128),
     defs.OP_CVTFS: (defs.FMT_B128,),
     defs.OP_CVTFU: (defs.FMT_B128,),
     defs.OP_CVTSF: (defs.FMT_B128,),
@@ -167,6 +167,8 @@ def random_slot(rng, opcode, fmt):
     if opcode == defs.OP_QUANT and rng.random() < 0.6:
         a = stimulus.operand(rng, fmt)
         return Slot(opcode, fmt, rng.choice(ALL_RM), a, stimulus.quantum_near(rng, fmt, a))
+    if opcode == defs.OP_CVTN and rng.random() < 0.6:
+        return Slot(opcode, fmt, rng.choice(ALL_RM), stimulus.narrow_operand(rng, fmt))
     if opcode == defs.OP_SCALEB:
         return Slot(opcode, fmt, rng.choice(ALL_RM), stimulus.operand(rng, fmt),
                     host=scale_count(rng, fmt))
@@ -340,9 +342,106 @@ async def test_widen(dut):
     await run_ops(dut, "pipe/widen", (defs.OP_CVTW,), 800)
 
 
+# -----------------------------------------------------------------------------
+# Narrowing cases
+# -----------------------------------------------------------------------------
+FLAG_UF, FLAG_OF, FLAG_NV, FLAG_NX = 1 << 1, 1 << 2, 1 << 4, 1 << 0
+NARROW_BINS = ("overflow", "underflow", "to zero", "subnormal", "tie", "invalid", "infinity",
+               "zero", "payload kept", "payload dropped", "fold-down")
+B64_MIN_EXP, B128_MIN_EXP = -1074, -16494
+
+
+def bin_value(word, ebits, fbits, low):
+    field = (word >> fbits) & ((1 << ebits) - 1)
+    fraction = word & ((1 << fbits) - 1)
+    significand = fraction | ((1 << fbits) if field else 0)
+    sign = -1 if word >> (ebits + fbits) & 1 else 1
+    return field, sign * Fraction(significand) * Fraction(2) ** (max(field, 1) - 1 + low)
+
+
+def narrow_bins(slot):
+    """The cases a narrowing slot exercises, from its operand and the model
+    result."""
+    bins = set()
+    if slot.flags & FLAG_OF:
+        bins.add("overflow")
+    if slot.flags & FLAG_UF:
+        bins.add("underflow")
+    if slot.flags & FLAG_NV:
+        bins.add("invalid")
+    if slot.fmt == defs.FMT_B128:
+        field_a, value_a = bin_value(slot.a, 15, 112, B128_MIN_EXP)
+        field_r, value_r = bin_value(slot.data, 11, 52, B64_MIN_EXP)
+        if field_a == 0x7FFF:
+            bins.add("infinity" if slot.a & ((1 << 112) - 1) == 0 else "nan")
+            return bins
+        if field_a == 0 and value_a == 0:
+            bins.add("zero")
+        if field_r == 0x7FF:
+            return bins
+        ulp = Fraction(2) ** (max(field_r, 1) - 1 + B64_MIN_EXP)
+        if field_r == 0 and value_r != 0:
+            bins.add("subnormal")
+    else:
+        wide = stimulus.DEC_FORMATS[slot.fmt]
+        narrow = stimulus.DEC_FORMATS[NARROWER[slot.fmt]]
+        record_a = decfmt.decode(wide, slot.a)
+        record_r = decfmt.decode(narrow, slot.data)
+        if record_a.kind == decfmt.INF:
+            bins.add("infinity")
+        if record_a.kind in (decfmt.QNAN, decfmt.SNAN):
+            if record_a.payload:
+                bins.add("payload kept" if record_r.payload else "payload dropped")
+        if record_a.kind != decfmt.FINITE or record_r.kind != decfmt.FINITE:
+            return bins
+        if record_a.coefficient == 0:
+            bins.add("zero")
+        if (record_a.exponent > narrow.qmax and record_r.coefficient and
+                record_r.exponent == narrow.qmax and not slot.flags):
+            bins.add("fold-down")
+        if record_r.coefficient and record_r.coefficient < 10 ** (narrow.digits - 1) and \
+                record_r.exponent == narrow.qmin:
+            bins.add("subnormal")
+        value_a = Fraction(record_a.coefficient) * Fraction(10) ** record_a.exponent
+        value_r = Fraction(record_r.coefficient) * Fraction(10) ** record_r.exponent
+        ulp = Fraction(10) ** record_r.exponent
+        if record_a.sign:
+            value_a = -value_a
+        if record_r.sign:
+            value_r = -value_r
+    if slot.flags & FLAG_NX and value_r == 0:
+        bins.add("to zero")
+    if slot.flags & FLAG_NX and 2 * abs(value_a - value_r) == ulp:
+        bins.add("tie")
+    return bins
+
+
 @cocotb.test()
 async def test_narrow(dut):
-    await run_ops(dut, "pipe/narrow", (defs.OP_CVTN,), 1500)
+    """Every narrowing, with each case of the narrower range seen a few
+    times per source format before the stream is checked."""
+    key = "pipe/narrow"
+    rng = seeded(key, dut._log)
+    await reset(dut)
+    slots = []
+    for fmt in BUILT[defs.OP_CVTN]:
+        slots += class_slots(rng, defs.OP_CVTN, fmt)
+        slots += [random_slot(rng, defs.OP_CVTN, fmt) for _ in range(1500)]
+    rng.shuffle(slots)
+    for fmt in BUILT[defs.OP_CVTN]:
+        counts = {name: 0 for name in NARROW_BINS}
+        for slot in slots:
+            if slot.fmt == fmt:
+                for name in narrow_bins(slot) & set(counts):
+                    counts[name] += 1
+        dut._log.info(f"{key} {FMT_NAMES[fmt]}: {counts}")
+        wanted = NARROW_BINS if fmt != defs.FMT_B128 else tuple(
+            name for name in NARROW_BINS
+            if name not in ("payload kept", "payload dropped", "fold-down"))
+        missing = [name for name in wanted if counts[name] < 3]
+        assert not missing, f"{key} {FMT_NAMES[fmt]}: too few cases of {missing}"
+    checked, errors = await run_stream(dut, slots, rng)
+    report(dut, key, checked, errors)
 
 
 @cocotb.test()
