@@ -220,31 +220,6 @@ module rdq_iss_dec (
   end
 
   // --------------------------------------------------------------------------
-  // Enabled operations
-  // --------------------------------------------------------------------------
-  // Only the opcodes listed here issue. Every other legal operation traps as
-  // illegal until the unit that executes it is in the design.
-  reg dec_built;
-
-  always @(*) begin
-    case (dec_opcode)
-      RDQ_OP_ADD, RDQ_OP_SUB, RDQ_OP_CMPQ, RDQ_OP_CMPS, RDQ_OP_MIN, RDQ_OP_MAX, RDQ_OP_QUANT,
-      RDQ_OP_SAMEQ, RDQ_OP_RINT, RDQ_OP_RINTX, RDQ_OP_SCALEB, RDQ_OP_LOGB, RDQ_OP_CLASS,
-      RDQ_OP_NEG, RDQ_OP_ABS, RDQ_OP_CPSGN, RDQ_OP_MUL, RDQ_OP_FMA, RDQ_OP_DIV, RDQ_OP_SQRT,
-      RDQ_OP_CVTW, RDQ_OP_CVTSF, RDQ_OP_CVTUF, RDQ_OP_CVTFS, RDQ_OP_CVTFU, RDQ_OP_MVHL,
-      RDQ_OP_MVHH, RDQ_OP_MVRL, RDQ_OP_MVRH, RDQ_OP_LD, RDQ_OP_ST, RDQ_OP_RDCR, RDQ_OP_WRCR: begin
-        dec_built = 1'b1;
-      end
-      RDQ_OP_CVTN: begin
-        dec_built = dec_format == RDQ_FMT_D128;
-      end
-      default: begin
-        dec_built = 1'b0;
-      end
-    endcase
-  end
-
-  // --------------------------------------------------------------------------
   // Memory access size
   // --------------------------------------------------------------------------
   always @(*) begin
@@ -277,9 +252,7 @@ module rdq_iss_dec (
   wire dec_align_ok = !((dec_is_load || dec_is_store) && dec_misaligned);
 
   wire dec_illegal = !dec_format_ok || !dec_rm_ok || (dec_is_wrcr && !dec_cr_rm_ok) || !dec_align_ok;
-  wire dec_not_built = !dec_illegal && !dec_built;
-
-  assign dec_trap_ill = dec_illegal || dec_not_built;
+  assign dec_trap_ill = dec_illegal;
 
   // --------------------------------------------------------------------------
   // Operation class

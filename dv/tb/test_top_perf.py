@@ -107,6 +107,39 @@ async def test_independent_throughput(dut):
         f"{count} operations took {cycles[-1] - cycles[0] + 1} cycles to accept"
 
 
+@cocotb.test()
+async def test_pipe_operation_throughput(dut):
+    """Every built pipeline operation and format, 24 independent ones offered
+    every cycle with retire_ready high, is accepted at one per cycle. Loads,
+    stores and the control register operations wait on other resources by
+    the specification and are left out."""
+    bench = await open_bench(dut, "test_pipe_operation_throughput", gap=0.0, ready=1.0)
+    stream = RandomStream(seeded("test_pipe_operation_throughput"), StreamMix())
+    for reg in range(4):
+        await bench.run(move_in(reg, decimal_finite(D64, 0, 3 + reg, 0)))
+    failures = []
+    count = 24
+    for opcode, fmt in built_pairs():
+        if latency_class(opcode, fmt) != "pipe" or opcode in (OP.LD, OP.ST, OP.RDCR, OP.WRCR):
+            continue
+        program = []
+        for index in range(count):
+            instr = stream.operation(opcode, fmt, RM.RNE, 8 + index % 16)
+            instr.src0, instr.src1, instr.src2 = 1, 2, 3
+            program.append(instr)
+        start = len(bench.accept_cycles)
+        await bench.run(program)
+        cycles = bench.accept_cycles[start:]
+        span = cycles[-1] - cycles[0] + 1
+        bench.log.info(f"THROUGHPUT op={OPCODE_NAMES[opcode]} fmt={FORMAT_NAMES[fmt]} "
+                       f"{count / span:.2f} ops/cycle n={count}")
+        if span != count:
+            failures.append(f"{OPCODE_NAMES[opcode]} {FORMAT_NAMES[fmt]}: {count} operations "
+                            f"took {span} cycles")
+    await bench.finish()
+    assert not failures, "; ".join(failures)
+
+
 # ----------------------------------------------------------------------------
 # Latency classes and multiplier and divider rates
 # ----------------------------------------------------------------------------

@@ -42,9 +42,6 @@ for table in (MULTIPLIER, DIVIDER, MEMORY, PIPELINE):
     for opcode, formats in table.items():
         BUILT[opcode] = tuple(sorted(set(BUILT.get(opcode, ())) | set(formats)))
 
-# Narrowing is built from decimal128 alone.
-BUILT[OP.CVTN] = (FMT.D128,)
-
 ALL = {}
 for table in (BUILT, MULTIPLIER, DIVIDER, MEMORY, PIPELINE):
     for opcode, formats in table.items():

@@ -10,7 +10,6 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 # ----------------------------------------------------------------------------
 OP_ADD = 0x00
 OP_SUB = 0x01
-OP_CVTN = 0x19
 OP_MVHL = 0x20
 OP_MVHH = 0x21
 OP_MVRL = 0x22
@@ -309,17 +308,6 @@ async def test_illegal_trap(dut):
     rep = bench.report(illegal_rm)
     assert rep["trap"] == 1 and rep["cause"] == CAUSE_ILL, rep
     check_order(bench)
-
-
-@cocotb.test()
-async def test_not_built_trap(dut):
-    """A legal operation that this build does not implement (narrowing from
-    binary128) traps ILL."""
-    bench = await start(dut)
-    narrow = await bench.issue(OP_CVTN, fmt=FMT_B128, src0=1, dst=3)
-    await bench.wait_reports(1)
-    rep = bench.report(narrow)
-    assert rep["trap"] == 1 and rep["cause"] == CAUSE_ILL, rep
 
 
 @cocotb.test()
