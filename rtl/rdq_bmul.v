@@ -164,6 +164,11 @@ module rdq_bmul (
   wire bmul_cvt_e2 = iss_valid_e2 & ~iss_flush & bmul_dec_e2 & bmul_cvt_op_e2;
   wire bmul_start_e2 = bmul_mul_e2 | bmul_fma_e2 | bmul_cvt_e2;
 
+  // The datapath selects take the start without the flush, which only stops
+  // the control. This keeps the trap decision off the array's input muxes.
+  wire bmul_take_e2 = iss_valid_e2 & ((bmul_b128_e2 & ((iss_opcode_e2 == RDQ_OP_MUL) |
+      (iss_opcode_e2 == RDQ_OP_FMA))) | (bmul_dec_e2 & bmul_cvt_op_e2));
+
   // ---------------------------------------------------------------------------
   // Special operands
   // ---------------------------------------------------------------------------
@@ -274,13 +279,13 @@ module rdq_bmul (
   reg [RDQ_FLAG_W-1:0] bmul_spec_flags;
 
   // Iteration 0 takes the operands straight from E2
-  wire [RDQ_BSIG_W-1:0] bmul_arr_mcand = bmul_start_e2 ? unp0_nsig_e2 : bmul_mcand;
-  wire [BMUL_MPL_W-1:0] bmul_arr_mplier = bmul_start_e2 ?
+  wire [RDQ_BSIG_W-1:0] bmul_arr_mcand = bmul_take_e2 ? unp0_nsig_e2 : bmul_mcand;
+  wire [BMUL_MPL_W-1:0] bmul_arr_mplier = bmul_take_e2 ?
       {{(BMUL_MPL_W - RDQ_BSIG_W) {1'b0}}, unp1_nsig_e2} : bmul_mplier;
-  wire bmul_arr_mprev = ~bmul_start_e2 & bmul_mprev;
-  wire [BMUL_ACC_W-1:0] bmul_arr_acc_sum = bmul_start_e2 ? BMUL_ACC_INIT : bmul_acc_sum;
-  wire [BMUL_ACC_W-1:0] bmul_arr_acc_carry = bmul_start_e2 ? {BMUL_ACC_W{1'b0}} : bmul_acc_carry;
-  wire bmul_arr_low_cin = ~bmul_start_e2 & bmul_low_carry;
+  wire bmul_arr_mprev = ~bmul_take_e2 & bmul_mprev;
+  wire [BMUL_ACC_W-1:0] bmul_arr_acc_sum = bmul_take_e2 ? BMUL_ACC_INIT : bmul_acc_sum;
+  wire [BMUL_ACC_W-1:0] bmul_arr_acc_carry = bmul_take_e2 ? {BMUL_ACC_W{1'b0}} : bmul_acc_carry;
+  wire bmul_arr_low_cin = ~bmul_take_e2 & bmul_low_carry;
 
   wire [BMUL_ACC_W-1:0] bmul_next_sum;
   wire [BMUL_ACC_W-1:0] bmul_next_carry;
@@ -301,7 +306,7 @@ module rdq_bmul (
   );
 
   always @(posedge clk) begin
-    if (bmul_start_e2) begin
+    if (bmul_take_e2) begin
       bmul_mcand      <= unp0_nsig_e2;
       bmul_sign       <= bmul_sign_e2;
       bmul_exp        <= bmul_exp_sel_e2;
@@ -313,7 +318,7 @@ module rdq_bmul (
       bmul_spec_sign  <= bmul_spec_sign_e2;
       bmul_spec_flags <= bmul_spec_flags_e2;
     end
-    if (bmul_start_e2 | bmul_busy) begin
+    if (bmul_take_e2 | bmul_busy) begin
       bmul_mplier    <= {{BMUL_STEP{1'b0}}, bmul_arr_mplier[BMUL_MPL_W-1:BMUL_STEP]};
       bmul_mprev     <= bmul_arr_mplier[BMUL_STEP-1];
       bmul_acc_sum   <= bmul_next_sum;
