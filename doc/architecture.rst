@@ -812,8 +812,13 @@ whole B128 ``RINT``                    carried in the preferred exponent, and is
 
 Binary128 ``RINT`` of a value with a fraction rounds in place in a mode of
 ``rdq_rnd`` that relies on the adder adding nothing on the align path.
-Narrowing from decimal64 and from binary128 is not built, because the
-rounder holds no decimal32 or binary64 parameters.
+Narrowing from binary128 shifts the significand right by 60 bits, so the
+binary64 units bit lands on window bit 30 where the adder rounds, and keeps
+the binary128 exponent offset. The rounder then forms the binary64 exponent
+field from the low 11 bits with bit 10 inverted, because the two biases
+differ by 15 x 1024. Narrowing from decimal64 uses the decimal128 path with
+the decimal32 precision and limits, which the rounder selects from a one-hot
+format flop set in E6.
 
 10.13  Memory queues
 --------------------
