@@ -16,7 +16,8 @@ two multipliers and a divide engine, and retires them in order from a
 every latency class has one fixed latency. All waiting happens in IS.
 
 The pipeline follows the shared decimal and binary quad-precision engine of
-"Decimal and Binary QP Precision Floating Point on IBM z13" (slide 4): unpack,
+"Decimal and Binary QP Precision Floating Point on IBM z13"
+(section "Decimal and Binary Quad Precision Engine"): unpack,
 swap, shift, arithmetic engine, normalize and rounder select, pack. Its
 hexadecimal formats are not carried over. The ports, encodings, latencies and
 numerics are those of the interface specification (``doc/interface.rst``).
@@ -83,9 +84,11 @@ E8     preferred exponent, DPD encode, binary pack, NaN payloads, result to
 =====  ==========================================================================
 
 The compound adder is 144 bits wide, as 36 BCD digits or as binary, and its
-prefix tree is written by hand and shared between the radixes, after slides 6
-and 8 of the reference. It produces H0, H1 and HC so that sign-magnitude
-subtraction resolves with an end-around carry. Rounding is done by injection.
+prefix tree is written by hand and shared between the radixes, after the
+sections "DQE – Arithmetical Engine" and "DQE – Sharing of the Adder Logic"
+of "Decimal and Binary QP Precision Floating Point on IBM z13". It produces
+H0, H1 and HC so that sign-magnitude subtraction resolves with an end-around
+carry. Rounding is done by injection.
 The injection position is a decoded mask, so tiny products, FMA results,
 narrowing conversions and decimal64 round in the same two cycles as a
 decimal128 sum.
@@ -97,8 +100,9 @@ leading-zero count before the other is shifted right, so exact results stay
 exact.
 
 The rounder and the normalizer run in parallel, and E6 selects one of them by
-the case split of slide 7 of the reference (exponent difference 0, 1 or more,
-and addition or subtraction).
+the case split of the section "DQE – Rounder or Normalizer" of "Decimal and
+Binary QP Precision Floating Point on IBM z13" (exponent difference 0, 1 or
+more, and addition or subtraction).
 
 2.2  Forwarding
 ---------------
@@ -260,15 +264,17 @@ of the remainder and 3 divisor bits. A square root starts from a root
 rounded to 1/16 and chosen by 8 comparisons, because a start from 1 breaks
 the shared table. Both run a fixed number of iterations for
 every operand class, and special results wait for the same cycle. The
-separate divide engine follows slide 9 of the reference.
+separate divide engine follows the section "DQE – Performance Comparison"
+of "Decimal and Binary QP Precision Floating Point on IBM z13".
 
 7  Multipliers
 ==============
 
 ``rdq_bmul`` recodes 18 multiplier bits per cycle into nine radix-4 Booth
 partial products and compresses them with three 3:2 counters and an 8:2
-counter into a 130-bit carry-save accumulator, after slide 5 of the
-reference. The partial product signs are handled with the usual
+counter into a 130-bit carry-save accumulator, after the section "DQE –
+Binary Multiplier" of "Decimal and Binary QP Precision Floating Point on
+IBM z13". The partial product signs are handled with the usual
 sign-extension constants, because the running sum would otherwise need 131
 bits. The 18 bits that leave the accumulator each cycle are resolved by a
 small adder into the low product part. E1 has already normalized subnormal
