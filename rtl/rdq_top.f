@@ -30,6 +30,8 @@ rtl/rdq_add.v
 rtl/rdq_add_lza.v
 rtl/rdq_pfx.v
 rtl/rdq_rnd.v
+rtl/rdq_rnd_e6.v
+rtl/rdq_rnd_e7.v
 rtl/rdq_rnd_dec.v
 rtl/rdq_rnd_inc.v
 rtl/rdq_pak.v

@@ -9,6 +9,12 @@
 // by file name did not take effect on the full design.
 lint_off -rule UNUSEDPARAM -file "*" -match "*'RDQ_*'"
 
+// Unit localparams
+// The modules of a split unit share the unit's include file, and each uses
+// only some of its names. The waiver needs -match, because a waiver by file
+// name alone only covered the first module that included the file.
+lint_off -rule UNUSEDPARAM -file "*rtl/include/rdq_rnd.vh" -match "*"
+
 // Biased exponent bit 15 in pack
 // The stage bundles carry 16-bit exponents, and no packed format has more
 // than 15 exponent bits.
