@@ -26,6 +26,9 @@ COV_MAKEFILE := $(firstword $(MAKEFILE_LIST))
 COV_RUN      := timeout --kill-after=30 $(COV_TIMEOUT) $(COV_PYTHON) dv/cov_run.py
 
 cov_rtl_of   = $(filter-out +% -%,$(shell grep -v '^//' $(1)))
+# Source words with the files of their -f lists, as build prerequisites
+cov_srcs_of  = $(foreach word,$(filter-out -f,$(1)),$(word) \
+               $(if $(filter %.f,$(word)),$(call cov_rtl_of,$(word))))
 COV_TOP_SRCS := $(call cov_rtl_of,$(COV_TOP_LIST)) $(call cov_rtl_of,$(COV_CHK_LIST)) \
                 $(wildcard $(COV_INCLUDE)/*.vh)
 COV_DEPS     := dv/coverage.mk dv/coverage.vlt dv/cov_run.py
@@ -62,7 +65,7 @@ cov_$(1)_obj     := $$(if $$(call cov_same_top,$(1)),$(COV_BUILD)/top/obj,$(COV_
 cov_$(1)_results := $$(foreach test,$$(notdir $$($(1)_RESULTS:/results.xml=)),\
                     $(COV_BUILD)/units/$(1)/$$(test)/results.xml)
 
-$(COV_BUILD)/units/$(1)/obj/build.done: $$(filter-out -f,$$($(1)_SRCS)) \
+$(COV_BUILD)/units/$(1)/obj/build.done: $$(call cov_srcs_of,$$($(1)_SRCS)) \
         $$(wildcard $(COV_INCLUDE)/*.vh) $(COV_DEPS)
 	@rm -f $$@
 	mkdir -p $$(@D)

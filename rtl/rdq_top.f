@@ -23,6 +23,8 @@ rtl/rdq_dpd_dec.v
 rtl/rdq_lzc.v
 rtl/rdq_lzc_dig.v
 rtl/rdq_aln.v
+rtl/rdq_aln_e2.v
+rtl/rdq_aln_e3.v
 rtl/rdq_aln_spec.v
 rtl/rdq_aln_shl.v
 rtl/rdq_aln_shr.v
