@@ -29,6 +29,8 @@ rtl/rdq_aln_spec.v
 rtl/rdq_aln_shl.v
 rtl/rdq_aln_shr.v
 rtl/rdq_add.v
+rtl/rdq_add_e4.v
+rtl/rdq_add_e5.v
 rtl/rdq_add_lza.v
 rtl/rdq_pfx.v
 rtl/rdq_rnd.v

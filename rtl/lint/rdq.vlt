@@ -13,6 +13,7 @@ lint_off -rule UNUSEDPARAM -file "*" -match "*'RDQ_*'"
 // The modules of a split unit share the unit's include file, and each uses
 // only some of its names. The waiver needs -match, because a waiver by file
 // name alone only covered the first module that included the file.
+lint_off -rule UNUSEDPARAM -file "*rtl/include/rdq_add.vh" -match "*"
 lint_off -rule UNUSEDPARAM -file "*rtl/include/rdq_aln.vh" -match "*"
 lint_off -rule UNUSEDPARAM -file "*rtl/include/rdq_rnd.vh" -match "*"
 

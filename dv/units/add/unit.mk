@@ -2,5 +2,5 @@
 # unit.mk : compound adder unit testbench
 # ============================================================================
 UNIT_TOP   := rdq_add
-UNIT_SRCS  := rtl/rdq_add.v rtl/rdq_add_lza.v rtl/rdq_pfx.v rtl/rdq_lzc.v
+UNIT_SRCS  := -f rtl/rdq_add.f
 UNIT_TESTS := test_add
