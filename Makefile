@@ -40,7 +40,7 @@ run_and_check = $(MAKE) --no-print-directory -k $(PARALLEL) $(1) || status=1; \
                 $(CHECK) $(1) || status=1
 
 .PHONY: all lint lint-top lint-chk test test-model test-unit test-units \
-        test-top elab mutants formal format clean FORCE
+        test-top sweep elab mutants formal format clean FORCE
 
 all: lint test elab
 
@@ -174,6 +174,40 @@ test:
 	$(if $(UNIT_ERRORS),echo "$(UNIT_ERRORS)"; status=1;) \
 	$(if $(TOP_TESTS),,echo "no top-level test module (dv/tb/test_*.py) found"; status=1;) \
 	$(call run_and_check,$(MODEL_RESULTS) $(UNIT_RESULTS) $(TOP_RESULTS)); \
+	exit $$status
+
+# ----------------------------------------------------------------------------
+# Seed sweep
+# ----------------------------------------------------------------------------
+# The random top-level tests run once per seed, outside the test targets. A
+# module:filter entry runs only the tests of that module matching the filter.
+SWEEP_SEEDS   ?= $(shell seq 1 20)
+SWEEP_TESTS   ?= test_top_random test_top_early_ack:test_early_ack_random \
+                 test_top_mem:test_mem_random|test_mem_errors test_top_mul:test_mul_random \
+                 test_top_ops:test_ops_random test_top_div:test_div_random
+SWEEP_BUILD   := $(BUILD)/sweep
+SWEEP_MODULES := $(foreach entry,$(SWEEP_TESTS),$(firstword $(subst :, ,$(entry))))
+SWEEP_RESULTS := $(foreach seed,$(SWEEP_SEEDS),\
+                 $(foreach module,$(SWEEP_MODULES),$(SWEEP_BUILD)/seed$(seed)/$(module)/results.xml))
+
+sweep_filter = $(word 2,$(subst :, ,$(filter $(1):%,$(SWEEP_TESTS))))
+
+define sweep_rules
+$(SWEEP_BUILD)/seed$(1)/%/results.xml: SIM_SEED = $(1)
+$(SWEEP_BUILD)/seed$(1)/%/results.xml: FORCE
+	@rm -f $$@ $$(@D)/exit_status
+	@$$(call need_tools,$$(SIM_TOOL))
+	COCOTB_TEST_FILTER='$$(call sweep_filter,$$*)' \
+	    $$(SIM_RUN) $$(@D) $(TOP) $$* dv/tb -I$(INCLUDE) -f $(TOP_LIST) -f $(CHK_LIST)
+endef
+$(foreach seed,$(SWEEP_SEEDS),$(eval $(call sweep_rules,$(seed))))
+
+sweep:
+	@$(if $(SWEEP_SEEDS),,echo "SWEEP_SEEDS is empty"; exit 1)
+	@status=0; \
+	$(MAKE) --no-print-directory -k $(PARALLEL) $(SWEEP_RESULTS) || status=1; \
+	$(PYTHON) dv/sweep_summary.py --build $(SWEEP_BUILD) --seeds $(SWEEP_SEEDS) \
+	    --modules $(SWEEP_MODULES) || status=1; \
 	exit $$status
 
 # ----------------------------------------------------------------------------
