@@ -38,6 +38,10 @@ under Verilator with the same testbenches (``make coverage``).
 Every random stream, in the unit tests and at the top, is seeded from the run
 seed (``SIM_SEED``, or ``RDQ_SEED`` when set) mixed with the test's name. CI
 runs seed 1, and each test logs its seed so that a failure can be repeated.
+``make sweep`` runs the random top-level tests once for each seed of
+``SWEEP_SEEDS`` (1 to 20 by default) outside CI, and ``dv/sweep_summary.py``
+prints the operations, mismatches and latency spread per class of each seed.
+A failure found there is kept as a test on its seed.
 
 2  Test Map
 ===========
@@ -102,6 +106,18 @@ in ``make test``.
    * - Ordering and hazards
      - ``test_top_ordering``
      - full report queue and buffer, forwarding at every distance
+   * - Retire backpressure
+     - ``test_top_retire`` (``test_retire_patterns``,
+       ``test_retire_full_queue``, ``test_retire_divide_head``,
+       ``test_retire_across_trap``, ``test_retire_across_reset``),
+       ``test_top_retire_store``
+     - random, stalled, pulsed and held-low ``retire_ready``, a store or a
+       running divide at the head of the report queue, checked by a second
+       port probe per reset epoch
+   * - Structural stall count
+     - ``test_top_stall`` (``test_wrcr_stall_count``)
+     - every cycle of a ``WRCR`` serialization wait, and none of a wait
+       for a source
    * - Latency and throughput
      - ``test_top_perf``, and the latency monitor in every top-level test
      - figures are printed as ``LATENCY``, ``INTERVAL`` and ``THROUGHPUT``
