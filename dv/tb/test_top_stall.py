@@ -18,6 +18,7 @@ FOUR  = 4
 SUM   = 5
 QUOT  = 6
 CHAIN = 7
+SECOND = 8
 
 
 def setup():
@@ -77,9 +78,9 @@ async def test_wrcr_stall_count(dut):
     early-committed divide (divide engine busy) and an add behind a WRCR
     that has not committed. Each waits with its sources available, so
     obs_stall_struct must be high in every cycle of the wait and nowhere
-    else, and the stall count must grow by the length of the waits. A
-    dependent add, which waits for its source, is the case that must not
-    count."""
+    else, and the stall count must grow by the length of the waits, as it
+    does for a divide waiting for the busy divide engine. A dependent add,
+    which waits for its source, must not count."""
     bench = await open_bench(dut, "test_wrcr_stall_count", gap=0.0, ready=1.0)
     log = attach_log(bench)
     await bench.run(setup())
@@ -92,9 +93,12 @@ async def test_wrcr_stall_count(dut):
     behind = arith(OP.ADD, FMT.D128, RM.DYN, A, B, SUM, note="add behind WRCR")
     producer = arith(OP.ADD, FMT.D128, RM.RNE, A, B, CHAIN, note="producer")
     consumer = arith(OP.ADD, FMT.D128, RM.RNE, CHAIN, B, CHAIN, note="dependent")
+    engine = arith(OP.DIV, FMT.B128, RM.RNE, ONE, FOUR, QUOT, note="divide")
+    queued = arith(OP.DIV, FMT.B128, RM.RNE, FOUR, ONE, SECOND, note="divide behind a divide")
     cases = (("WRCR behind an add", [add, first], add, first, True),
              ("WRCR behind a divide", [divide, second], divide, second, True),
              ("add behind a WRCR", [third, behind], third, behind, True),
+             ("divide behind a divide", [engine, queued], engine, queued, True),
              ("dependent add", [producer, consumer], producer, consumer, False))
 
     failures = []
