@@ -184,7 +184,8 @@ test:
 SWEEP_SEEDS   ?= $(shell seq 1 20)
 SWEEP_TESTS   ?= test_top_random test_top_early_ack:test_early_ack_random \
                  test_top_mem:test_mem_random|test_mem_errors test_top_mul:test_mul_random \
-                 test_top_ops:test_ops_random test_top_div:test_div_random
+                 test_top_ops:test_ops_random test_top_div:test_div_random \
+                 test_top_retire:test_retire_patterns|test_retire_across_trap
 SWEEP_BUILD   := $(BUILD)/sweep
 SWEEP_MODULES := $(foreach entry,$(SWEEP_TESTS),$(firstword $(subst :, ,$(entry))))
 SWEEP_RESULTS := $(foreach seed,$(SWEEP_SEEDS),\
