@@ -114,6 +114,15 @@ in ``make test``.
      - random, stalled, pulsed and held-low ``retire_ready``, a store or a
        running divide at the head of the report queue, checked by a second
        port probe per reset epoch
+   * - Traps and capacity at a held retire port
+     - ``test_top_review_retire`` (``test_full_queue_trap_illegal``,
+       ``test_full_queue_trap_inexact``, ``test_full_queue_trap_load_error``,
+       ``test_trap_behind_store``, ``test_trap_behind_divide``,
+       ``test_early_ack_earliest``, ``test_capacity``)
+     - ILL, NX and LDERR traps after 62 to 66 adds with ``retire_ready`` low
+       for 300 cycles, a trap behind a waiting store and an early-committed
+       divide, ``trap_ack`` in the first outstanding cycle, and 82
+       operations (64 + 16 + 2) accepted before issue stops
    * - Structural stall count
      - ``test_top_stall`` (``test_wrcr_stall_count``)
      - every cycle of a ``WRCR`` serialization wait, and none of a wait
