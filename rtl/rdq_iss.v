@@ -187,10 +187,10 @@ module rdq_iss (
   output wire [RDQ_RM_W-1:0] iss_rm_e8;
 
   // E1 input flops
-  output reg [RDQ_DATA_W-1:0] iss_src0_e1;
-  output reg [RDQ_DATA_W-1:0] iss_src1_e1;
-  output reg [RDQ_DATA_W-1:0] iss_src2_e1;
-  output reg [RDQ_HOST_W-1:0] iss_host_e1;
+  output wire [RDQ_DATA_W-1:0] iss_src0_e1;
+  output wire [RDQ_DATA_W-1:0] iss_src1_e1;
+  output wire [RDQ_DATA_W-1:0] iss_src2_e1;
+  output wire [RDQ_HOST_W-1:0] iss_host_e1;
   output wire [RDQ_HOST_W-1:0] iss_host_e2;
 
   // E8 result of the pipeline
@@ -243,8 +243,15 @@ module rdq_iss (
   wire                              iss_commit_cm;
   wire                              iss_early_cm;
   wire                              iss_iq_hold;
-  reg                               iss_trap_pending_q;
-  reg                               iss_wrcr_busy_q;
+  wire                              iss_trap_pending_q;
+  wire                              iss_stall_struct_is;
+  wire [             RDQ_REG_W-1:0] iss_reg0_is;
+  wire                              iss_retire_cm;
+  wire                              iss_trap_cm;
+  wire [           RDQ_CAUSE_W-1:0] iss_cause_cm;
+  wire [            RDQ_FLAG_W-1:0] iss_report_flags_cm;
+  wire                              iss_placeholder_cm;
+  wire [            RDQ_HOST_W-1:0] iss_host_cm;
 
   wire                              iq_valid;
   wire [             RDQ_OPC_W-1:0] iq_opcode;
@@ -420,15 +427,8 @@ module rdq_iss (
   );
 
   // --------------------------------------------------------------------------
-  // Operand select
+  // Results at E8
   // --------------------------------------------------------------------------
-  wire [RDQ_REG_W-1:0] iss_reg0_is = dec_dst_as_src0 ? iq_dst : iq_src0;
-  wire                 iss_use0_is = dec_use_src0 || dec_dst_as_src0;
-
-  assign rf_raddr0 = iss_reg0_is;
-  assign rf_raddr1 = iq_src1;
-  assign rf_raddr2 = iq_src2;
-
   // E8 result, also forwarded
   wire [RDQ_DATA_W-1:0] iss_data_e8 = ctl_pass_e8 ? ctl_pass_data_e8 : pak_data_e8;
   wire [RDQ_FLAG_W-1:0] iss_flags_e8 = ctl_arith_e8 ? pak_flags_e8 : {RDQ_FLAG_W{1'b0}};
@@ -441,113 +441,86 @@ module rdq_iss (
 
   assign cb_pipe_wb = iss_valid_e8 && !iss_div_early_e8;
 
-  // Producer hits, one per result source
-  wire iss_pipe_hit0_is = cb_pipe_wb && !sb_div0 && (ctl_index_e8 == sb_producer0);
-  wire iss_pipe_hit1_is = cb_pipe_wb && !sb_div1 && (ctl_index_e8 == sb_producer1);
-  wire iss_pipe_hit2_is = cb_pipe_wb && !sb_div2 && (ctl_index_e8 == sb_producer2);
-  wire iss_div_hit0_is = iss_div_early_e8 && sb_div0;
-  wire iss_div_hit1_is = iss_div_early_e8 && sb_div1;
-  wire iss_div_hit2_is = iss_div_early_e8 && sb_div2;
-  wire iss_ldq_hit0_is = ldq_wb_valid && !sb_div0 && (ldq_wb_index == sb_producer0);
-  wire iss_ldq_hit1_is = ldq_wb_valid && !sb_div1 && (ldq_wb_index == sb_producer1);
-  wire iss_ldq_hit2_is = ldq_wb_valid && !sb_div2 && (ldq_wb_index == sb_producer2);
-  wire iss_done0_is = cb_read_done0 && !sb_div0;
-  wire iss_done1_is = cb_read_done1 && !sb_div1;
-  wire iss_done2_is = cb_read_done2 && !sb_div2;
-
-  wire iss_ready0_is = !iss_use0_is || !sb_pending0 || iss_done0_is || iss_pipe_hit0_is ||
-      iss_div_hit0_is || iss_ldq_hit0_is;
-  wire iss_ready1_is = !dec_use_src1 || !sb_pending1 || iss_done1_is || iss_pipe_hit1_is ||
-      iss_div_hit1_is || iss_ldq_hit1_is;
-  wire iss_ready2_is = !dec_use_src2 || !sb_pending2 || iss_done2_is || iss_pipe_hit2_is ||
-      iss_div_hit2_is || iss_ldq_hit2_is;
-
-  reg [RDQ_DATA_W-1:0] iss_data0_is;
-  reg [RDQ_DATA_W-1:0] iss_data1_is;
-  reg [RDQ_DATA_W-1:0] iss_data2_is;
-
-  always @(*) begin
-    if (!sb_pending0) begin
-      iss_data0_is = rf_rdata0;
-    end else if (iss_done0_is) begin
-      iss_data0_is = cb_read_data0;
-    end else if (iss_pipe_hit0_is || iss_div_hit0_is) begin
-      iss_data0_is = iss_data_e8;
-    end else begin
-      iss_data0_is = ldq_wb_data;
-    end
-  end
-
-  always @(*) begin
-    if (!sb_pending1) begin
-      iss_data1_is = rf_rdata1;
-    end else if (iss_done1_is) begin
-      iss_data1_is = cb_read_data1;
-    end else if (iss_pipe_hit1_is || iss_div_hit1_is) begin
-      iss_data1_is = iss_data_e8;
-    end else begin
-      iss_data1_is = ldq_wb_data;
-    end
-  end
-
-  always @(*) begin
-    if (!sb_pending2) begin
-      iss_data2_is = rf_rdata2;
-    end else if (iss_done2_is) begin
-      iss_data2_is = cb_read_data2;
-    end else if (iss_pipe_hit2_is || iss_div_hit2_is) begin
-      iss_data2_is = iss_data_e8;
-    end else begin
-      iss_data2_is = ldq_wb_data;
-    end
-  end
-
   // --------------------------------------------------------------------------
-  // Issue decision
+  // Operand select and issue decision
   // --------------------------------------------------------------------------
-  wire iss_head_is = iq_valid && !iss_trap_pending_q;
-  wire iss_sources_ready_is = iss_ready0_is && iss_ready1_is && iss_ready2_is;
-  wire iss_slot_conflict_is = dec_engine ? slot_engine_busy : (slot_pipe_busy && !dec_load);
-  wire iss_unit_busy_is = (dec_bmul && slot_bmul_busy) || (dec_dmul && slot_dmul_busy) ||
-      (dec_div && slot_div_busy);
-  wire iss_queue_full_is = (dec_load && rf_lq_full) || (dec_store && rf_sq_full);
-  wire iss_struct_is = cb_full || iss_slot_conflict_is || iss_unit_busy_is || iss_queue_full_is;
-  wire iss_serial_block_is = iss_wrcr_busy_q || (dec_wrcr && (!cb_empty || slot_div_busy));
+  rdq_iss_is u_is (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .iq_valid           (iq_valid),
+      .iq_src0            (iq_src0),
+      .iq_dst             (iq_dst),
+      .iq_host            (iq_host),
+      .dec_use_src0       (dec_use_src0),
+      .dec_use_src1       (dec_use_src1),
+      .dec_use_src2       (dec_use_src2),
+      .dec_dst_as_src0    (dec_dst_as_src0),
+      .dec_wrcr           (dec_wrcr),
+      .dec_load           (dec_load),
+      .dec_store          (dec_store),
+      .dec_msize          (dec_msize),
+      .dec_bmul           (dec_bmul),
+      .dec_dmul           (dec_dmul),
+      .dec_div            (dec_div),
+      .dec_engine         (dec_engine),
+      .iss_reg0_is        (iss_reg0_is),
+      .rf_rdata0          (rf_rdata0),
+      .rf_rdata1          (rf_rdata1),
+      .rf_rdata2          (rf_rdata2),
+      .sb_pending0        (sb_pending0),
+      .sb_pending1        (sb_pending1),
+      .sb_pending2        (sb_pending2),
+      .sb_producer0       (sb_producer0),
+      .sb_producer1       (sb_producer1),
+      .sb_producer2       (sb_producer2),
+      .sb_div0            (sb_div0),
+      .sb_div1            (sb_div1),
+      .sb_div2            (sb_div2),
+      .cb_read_done0      (cb_read_done0),
+      .cb_read_done1      (cb_read_done1),
+      .cb_read_done2      (cb_read_done2),
+      .cb_read_data0      (cb_read_data0),
+      .cb_read_data1      (cb_read_data1),
+      .cb_read_data2      (cb_read_data2),
+      .cb_pipe_wb         (cb_pipe_wb),
+      .ctl_index_e8       (ctl_index_e8),
+      .iss_data_e8        (iss_data_e8),
+      .iss_div_early_e8   (iss_div_early_e8),
+      .ldq_wb_valid       (ldq_wb_valid),
+      .ldq_wb_index       (ldq_wb_index),
+      .ldq_wb_data        (ldq_wb_data),
+      .cb_tail            (cb_tail),
+      .cb_full            (cb_full),
+      .cb_empty           (cb_empty),
+      .slot_pipe_busy     (slot_pipe_busy),
+      .slot_engine_busy   (slot_engine_busy),
+      .slot_bmul_busy     (slot_bmul_busy),
+      .slot_dmul_busy     (slot_dmul_busy),
+      .slot_div_busy      (slot_div_busy),
+      .rf_lq_full         (rf_lq_full),
+      .rf_sq_full         (rf_sq_full),
+      .iss_trap_pending_q (iss_trap_pending_q),
+      .iss_trap_take_cm   (iss_trap_take_cm),
+      .iss_commit_cm      (iss_commit_cm),
+      .cb_head_wrcr       (cb_head_wrcr),
+      .iss_fire_is        (iss_fire_is),
+      .iss_stall_struct_is(iss_stall_struct_is),
+      .iss_ld_alloc       (iss_ld_alloc),
+      .iss_ld_index       (iss_ld_index),
+      .iss_ld_addr        (iss_ld_addr),
+      .iss_ld_size        (iss_ld_size),
+      .iss_st_alloc       (iss_st_alloc),
+      .iss_st_addr        (iss_st_addr),
+      .iss_st_size        (iss_st_size),
+      .iss_src0_e1        (iss_src0_e1),
+      .iss_src1_e1        (iss_src1_e1),
+      .iss_src2_e1        (iss_src2_e1),
+      .iss_host_e1        (iss_host_e1)
+  );
 
-  assign iss_fire_is = iss_head_is && iss_sources_ready_is && !iss_struct_is &&
-      !iss_serial_block_is && !iss_trap_take_cm;
-
-  // Memory queues
-  assign iss_ld_alloc = iss_fire_is && dec_load;
-  assign iss_ld_index = cb_tail;
-  assign iss_ld_addr = iq_host;
-  assign iss_ld_size = dec_msize;
-  assign iss_st_alloc = iss_fire_is && dec_store;
-  assign iss_st_addr = iq_host;
-  assign iss_st_size = dec_msize;
-
-  // E1 input flops
-  always @(posedge clk) begin
-    if (iss_fire_is) begin
-      iss_src0_e1 <= iss_data0_is;
-      iss_src1_e1 <= iss_data1_is;
-      iss_src2_e1 <= iss_data2_is;
-      iss_host_e1 <= iq_host;
-    end
-  end
-
-  // A control register write holds every younger operation until it commits.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      iss_wrcr_busy_q <= 1'b0;
-    end else if (iss_trap_take_cm) begin
-      iss_wrcr_busy_q <= 1'b0;
-    end else if (iss_fire_is && dec_wrcr) begin
-      iss_wrcr_busy_q <= 1'b1;
-    end else if (iss_commit_cm && cb_head_wrcr) begin
-      iss_wrcr_busy_q <= 1'b0;
-    end
-  end
+  assign rf_raddr0 = iss_reg0_is;
+  assign rf_raddr1 = iq_src1;
+  assign rf_raddr2 = iq_src2;
 
   // --------------------------------------------------------------------------
   // Scoreboard
@@ -785,86 +758,43 @@ module rdq_iss (
   // --------------------------------------------------------------------------
   // Commit and traps
   // --------------------------------------------------------------------------
-  // A control register read waits at the head until no early-committed
-  // divide is left, so that the sticky flags it returns are complete. The
-  // completion buffer forms the head terms per entry before its one-hot
-  // select, so only the report queue space is added here.
-  assign iss_commit_cm = cb_head_ready && !rq_full;
-  wire [RDQ_FLAG_W-1:0] iss_trap_flags_cm = cb_head_flags & cr_enables;
-  wire iss_trap_cm = cb_head_trap;
-  assign iss_early_cm = iss_commit_cm && cb_head_early;
-  wire iss_retire_cm = iss_commit_cm && !iss_trap_cm && !cb_head_early;
-  reg [RDQ_CAUSE_W-1:0] iss_cause_cm;
-
-  // The cause is formed only for a trap. An early-committed divide is not
-  // done, so its entry still holds the flags of an older occupant.
-  always @(*) begin
-    if (!iss_trap_cm) begin
-      iss_cause_cm = RDQ_CAUSE_NONE;
-    end else if (cb_head_ill) begin
-      iss_cause_cm = RDQ_CAUSE_ILL;
-    end else if (cb_head_load_error) begin
-      iss_cause_cm = RDQ_CAUSE_LDERR;
-    end else if (iss_trap_flags_cm[RDQ_FLAG_NV]) begin
-      iss_cause_cm = RDQ_CAUSE_NV;
-    end else if (iss_trap_flags_cm[RDQ_FLAG_DZ]) begin
-      iss_cause_cm = RDQ_CAUSE_DZ;
-    end else if (iss_trap_flags_cm[RDQ_FLAG_OF]) begin
-      iss_cause_cm = RDQ_CAUSE_OF;
-    end else if (iss_trap_flags_cm[RDQ_FLAG_UF]) begin
-      iss_cause_cm = RDQ_CAUSE_UF;
-    end else if (iss_trap_flags_cm[RDQ_FLAG_NX]) begin
-      iss_cause_cm = RDQ_CAUSE_NX;
-    end else begin
-      iss_cause_cm = RDQ_CAUSE_NONE;
-    end
-  end
-
-  assign iss_trap_take_cm = cb_head_ready_trap && !rq_full;
-
-  // An illegal operation never enters the pipeline, so its entry holds no
-  // flags of its own and reports none. An early-committed divide pushes a
-  // placeholder whose flags are filled in when it finishes.
-  wire [RDQ_FLAG_W-1:0] iss_report_flags_cm = (cb_head_ill || cb_head_early) ?
-      {RDQ_FLAG_W{1'b0}} : cb_head_flags;
-  wire iss_placeholder_cm = cb_head_early || (cb_head_store && !iss_trap_cm);
-
-  // Store to the store queue
-  assign iss_st_commit = iss_retire_cm && cb_head_store;
-  assign iss_st_data = cb_head_data;
-
-  // Register write
-  assign rf_wen0 = cb_head_ready_write && !rq_full;
-  assign rf_waddr0 = cb_head_dst;
-  assign rf_wdata0 = cb_head_data;
-
-  // Host result of the report
-  reg [RDQ_HOST_W-1:0] iss_host_cm;
-
-  always @(*) begin
-    if (iss_trap_cm) begin
-      iss_host_cm = {RDQ_HOST_W{1'b0}};
-    end else if (cb_head_rdcr) begin
-      iss_host_cm = cr_value;
-    end else if (cb_head_host_result && !cb_head_early) begin
-      iss_host_cm = cb_head_data[RDQ_HOST_W-1:0];
-    end else begin
-      iss_host_cm = {RDQ_HOST_W{1'b0}};
-    end
-  end
-
-  // Trap hold until the acknowledge
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      iss_trap_pending_q <= 1'b0;
-    end else if (iss_trap_take_cm) begin
-      iss_trap_pending_q <= 1'b1;
-    end else if (trap_ack) begin
-      iss_trap_pending_q <= 1'b0;
-    end
-  end
-
-  assign iss_iq_hold = iss_trap_take_cm || (iss_trap_pending_q && !trap_ack);
+  rdq_iss_cm u_cm (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cb_head_ready      (cb_head_ready),
+      .cb_head_trap       (cb_head_trap),
+      .cb_head_ready_trap (cb_head_ready_trap),
+      .cb_head_ready_write(cb_head_ready_write),
+      .cb_head_dst        (cb_head_dst),
+      .cb_head_host_result(cb_head_host_result),
+      .cb_head_ill        (cb_head_ill),
+      .cb_head_load_error (cb_head_load_error),
+      .cb_head_rdcr       (cb_head_rdcr),
+      .cb_head_store      (cb_head_store),
+      .cb_head_early      (cb_head_early),
+      .cb_head_data       (cb_head_data),
+      .cb_head_flags      (cb_head_flags),
+      .rq_full            (rq_full),
+      .cr_value           (cr_value),
+      .cr_enables         (cr_enables),
+      .trap_ack           (trap_ack),
+      .iss_commit_cm      (iss_commit_cm),
+      .iss_early_cm       (iss_early_cm),
+      .iss_retire_cm      (iss_retire_cm),
+      .iss_trap_cm        (iss_trap_cm),
+      .iss_trap_take_cm   (iss_trap_take_cm),
+      .iss_trap_pending_q (iss_trap_pending_q),
+      .iss_iq_hold        (iss_iq_hold),
+      .iss_cause_cm       (iss_cause_cm),
+      .iss_report_flags_cm(iss_report_flags_cm),
+      .iss_placeholder_cm (iss_placeholder_cm),
+      .iss_host_cm        (iss_host_cm),
+      .iss_st_commit      (iss_st_commit),
+      .iss_st_data        (iss_st_data),
+      .rf_wen0            (rf_wen0),
+      .rf_waddr0          (rf_waddr0),
+      .rf_wdata0          (rf_wdata0)
+  );
 
   // --------------------------------------------------------------------------
   // Control register
@@ -926,6 +856,6 @@ module rdq_iss (
   assign iss_obs_dwb_tag = div_tag;
   assign iss_obs_lwb_fire = ldq_wb_valid && !iss_trap_take_cm;
   assign iss_obs_lwb_tag = cb_load_tag;
-  assign iss_obs_stall_struct = iss_head_is && iss_sources_ready_is && iss_struct_is;
+  assign iss_obs_stall_struct = iss_stall_struct_is;
 
 endmodule

@@ -1,0 +1,286 @@
+// ============================================================================
+// rdq_iss_is.v : operand select and issue decision
+// ============================================================================
+
+module rdq_iss_is (
+    clk,
+    rst_n,
+    iq_valid,
+    iq_src0,
+    iq_dst,
+    iq_host,
+    dec_use_src0,
+    dec_use_src1,
+    dec_use_src2,
+    dec_dst_as_src0,
+    dec_wrcr,
+    dec_load,
+    dec_store,
+    dec_msize,
+    dec_bmul,
+    dec_dmul,
+    dec_div,
+    dec_engine,
+    iss_reg0_is,
+    rf_rdata0,
+    rf_rdata1,
+    rf_rdata2,
+    sb_pending0,
+    sb_pending1,
+    sb_pending2,
+    sb_producer0,
+    sb_producer1,
+    sb_producer2,
+    sb_div0,
+    sb_div1,
+    sb_div2,
+    cb_read_done0,
+    cb_read_done1,
+    cb_read_done2,
+    cb_read_data0,
+    cb_read_data1,
+    cb_read_data2,
+    cb_pipe_wb,
+    ctl_index_e8,
+    iss_data_e8,
+    iss_div_early_e8,
+    ldq_wb_valid,
+    ldq_wb_index,
+    ldq_wb_data,
+    cb_tail,
+    cb_full,
+    cb_empty,
+    slot_pipe_busy,
+    slot_engine_busy,
+    slot_bmul_busy,
+    slot_dmul_busy,
+    slot_div_busy,
+    rf_lq_full,
+    rf_sq_full,
+    iss_trap_pending_q,
+    iss_trap_take_cm,
+    iss_commit_cm,
+    cb_head_wrcr,
+    iss_fire_is,
+    iss_stall_struct_is,
+    iss_ld_alloc,
+    iss_ld_index,
+    iss_ld_addr,
+    iss_ld_size,
+    iss_st_alloc,
+    iss_st_addr,
+    iss_st_size,
+    iss_src0_e1,
+    iss_src1_e1,
+    iss_src2_e1,
+    iss_host_e1
+);
+
+  `include "rdq_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Operation in IS
+  input wire iq_valid;
+  input wire [RDQ_REG_W-1:0] iq_src0;
+  input wire [RDQ_REG_W-1:0] iq_dst;
+  input wire [RDQ_HOST_W-1:0] iq_host;
+  input wire dec_use_src0;
+  input wire dec_use_src1;
+  input wire dec_use_src2;
+  input wire dec_dst_as_src0;
+  input wire dec_wrcr;
+  input wire dec_load;
+  input wire dec_store;
+  input wire [RDQ_MSIZE_W-1:0] dec_msize;
+  input wire dec_bmul;
+  input wire dec_dmul;
+  input wire dec_div;
+  input wire dec_engine;
+  output wire [RDQ_REG_W-1:0] iss_reg0_is;
+
+  // Sources
+  input wire [RDQ_DATA_W-1:0] rf_rdata0;
+  input wire [RDQ_DATA_W-1:0] rf_rdata1;
+  input wire [RDQ_DATA_W-1:0] rf_rdata2;
+  input wire sb_pending0;
+  input wire sb_pending1;
+  input wire sb_pending2;
+  input wire [RDQ_CB_IDX_W-1:0] sb_producer0;
+  input wire [RDQ_CB_IDX_W-1:0] sb_producer1;
+  input wire [RDQ_CB_IDX_W-1:0] sb_producer2;
+  input wire sb_div0;
+  input wire sb_div1;
+  input wire sb_div2;
+  input wire cb_read_done0;
+  input wire cb_read_done1;
+  input wire cb_read_done2;
+  input wire [RDQ_DATA_W-1:0] cb_read_data0;
+  input wire [RDQ_DATA_W-1:0] cb_read_data1;
+  input wire [RDQ_DATA_W-1:0] cb_read_data2;
+
+  // Results forwarded in this cycle
+  input wire cb_pipe_wb;
+  input wire [RDQ_CB_IDX_W-1:0] ctl_index_e8;
+  input wire [RDQ_DATA_W-1:0] iss_data_e8;
+  input wire iss_div_early_e8;
+  input wire ldq_wb_valid;
+  input wire [RDQ_CB_IDX_W-1:0] ldq_wb_index;
+  input wire [RDQ_DATA_W-1:0] ldq_wb_data;
+
+  // Structural state
+  input wire [RDQ_CB_IDX_W-1:0] cb_tail;
+  input wire cb_full;
+  input wire cb_empty;
+  input wire slot_pipe_busy;
+  input wire slot_engine_busy;
+  input wire slot_bmul_busy;
+  input wire slot_dmul_busy;
+  input wire slot_div_busy;
+  input wire rf_lq_full;
+  input wire rf_sq_full;
+
+  // Commit and traps
+  input wire iss_trap_pending_q;
+  input wire iss_trap_take_cm;
+  input wire iss_commit_cm;
+  input wire cb_head_wrcr;
+
+  // Issue
+  output wire iss_fire_is;
+  output wire iss_stall_struct_is;
+  output wire iss_ld_alloc;
+  output wire [RDQ_CB_IDX_W-1:0] iss_ld_index;
+  output wire [RDQ_ADDR_W-1:0] iss_ld_addr;
+  output wire [RDQ_MSIZE_W-1:0] iss_ld_size;
+  output wire iss_st_alloc;
+  output wire [RDQ_ADDR_W-1:0] iss_st_addr;
+  output wire [RDQ_MSIZE_W-1:0] iss_st_size;
+
+  // E1 input flops
+  output reg [RDQ_DATA_W-1:0] iss_src0_e1;
+  output reg [RDQ_DATA_W-1:0] iss_src1_e1;
+  output reg [RDQ_DATA_W-1:0] iss_src2_e1;
+  output reg [RDQ_HOST_W-1:0] iss_host_e1;
+
+  // --------------------------------------------------------------------------
+  // Operand select
+  // --------------------------------------------------------------------------
+  assign iss_reg0_is = dec_dst_as_src0 ? iq_dst : iq_src0;
+  wire iss_use0_is = dec_use_src0 || dec_dst_as_src0;
+
+  // Producer hits, one per result source
+  wire iss_pipe_hit0_is = cb_pipe_wb && !sb_div0 && (ctl_index_e8 == sb_producer0);
+  wire iss_pipe_hit1_is = cb_pipe_wb && !sb_div1 && (ctl_index_e8 == sb_producer1);
+  wire iss_pipe_hit2_is = cb_pipe_wb && !sb_div2 && (ctl_index_e8 == sb_producer2);
+  wire iss_div_hit0_is = iss_div_early_e8 && sb_div0;
+  wire iss_div_hit1_is = iss_div_early_e8 && sb_div1;
+  wire iss_div_hit2_is = iss_div_early_e8 && sb_div2;
+  wire iss_ldq_hit0_is = ldq_wb_valid && !sb_div0 && (ldq_wb_index == sb_producer0);
+  wire iss_ldq_hit1_is = ldq_wb_valid && !sb_div1 && (ldq_wb_index == sb_producer1);
+  wire iss_ldq_hit2_is = ldq_wb_valid && !sb_div2 && (ldq_wb_index == sb_producer2);
+  wire iss_done0_is = cb_read_done0 && !sb_div0;
+  wire iss_done1_is = cb_read_done1 && !sb_div1;
+  wire iss_done2_is = cb_read_done2 && !sb_div2;
+
+  wire iss_ready0_is = !iss_use0_is || !sb_pending0 || iss_done0_is || iss_pipe_hit0_is ||
+      iss_div_hit0_is || iss_ldq_hit0_is;
+  wire iss_ready1_is = !dec_use_src1 || !sb_pending1 || iss_done1_is || iss_pipe_hit1_is ||
+      iss_div_hit1_is || iss_ldq_hit1_is;
+  wire iss_ready2_is = !dec_use_src2 || !sb_pending2 || iss_done2_is || iss_pipe_hit2_is ||
+      iss_div_hit2_is || iss_ldq_hit2_is;
+
+  reg [RDQ_DATA_W-1:0] iss_data0_is;
+  reg [RDQ_DATA_W-1:0] iss_data1_is;
+  reg [RDQ_DATA_W-1:0] iss_data2_is;
+
+  always @(*) begin
+    if (!sb_pending0) begin
+      iss_data0_is = rf_rdata0;
+    end else if (iss_done0_is) begin
+      iss_data0_is = cb_read_data0;
+    end else if (iss_pipe_hit0_is || iss_div_hit0_is) begin
+      iss_data0_is = iss_data_e8;
+    end else begin
+      iss_data0_is = ldq_wb_data;
+    end
+  end
+
+  always @(*) begin
+    if (!sb_pending1) begin
+      iss_data1_is = rf_rdata1;
+    end else if (iss_done1_is) begin
+      iss_data1_is = cb_read_data1;
+    end else if (iss_pipe_hit1_is || iss_div_hit1_is) begin
+      iss_data1_is = iss_data_e8;
+    end else begin
+      iss_data1_is = ldq_wb_data;
+    end
+  end
+
+  always @(*) begin
+    if (!sb_pending2) begin
+      iss_data2_is = rf_rdata2;
+    end else if (iss_done2_is) begin
+      iss_data2_is = cb_read_data2;
+    end else if (iss_pipe_hit2_is || iss_div_hit2_is) begin
+      iss_data2_is = iss_data_e8;
+    end else begin
+      iss_data2_is = ldq_wb_data;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Issue decision
+  // --------------------------------------------------------------------------
+  reg iss_wrcr_busy_q;
+
+  wire iss_head_is = iq_valid && !iss_trap_pending_q;
+  wire iss_sources_ready_is = iss_ready0_is && iss_ready1_is && iss_ready2_is;
+  wire iss_slot_conflict_is = dec_engine ? slot_engine_busy : (slot_pipe_busy && !dec_load);
+  wire iss_unit_busy_is = (dec_bmul && slot_bmul_busy) || (dec_dmul && slot_dmul_busy) ||
+      (dec_div && slot_div_busy);
+  wire iss_queue_full_is = (dec_load && rf_lq_full) || (dec_store && rf_sq_full);
+  wire iss_struct_is = cb_full || iss_slot_conflict_is || iss_unit_busy_is || iss_queue_full_is;
+  wire iss_serial_block_is = iss_wrcr_busy_q || (dec_wrcr && (!cb_empty || slot_div_busy));
+
+  assign iss_fire_is = iss_head_is && iss_sources_ready_is && !iss_struct_is &&
+      !iss_serial_block_is && !iss_trap_take_cm;
+
+  // Structural stall with the sources available
+  assign iss_stall_struct_is = iss_head_is && iss_sources_ready_is && iss_struct_is;
+
+  // Memory queues
+  assign iss_ld_alloc = iss_fire_is && dec_load;
+  assign iss_ld_index = cb_tail;
+  assign iss_ld_addr = iq_host;
+  assign iss_ld_size = dec_msize;
+  assign iss_st_alloc = iss_fire_is && dec_store;
+  assign iss_st_addr = iq_host;
+  assign iss_st_size = dec_msize;
+
+  // E1 input flops
+  always @(posedge clk) begin
+    if (iss_fire_is) begin
+      iss_src0_e1 <= iss_data0_is;
+      iss_src1_e1 <= iss_data1_is;
+      iss_src2_e1 <= iss_data2_is;
+      iss_host_e1 <= iq_host;
+    end
+  end
+
+  // A control register write holds every younger operation until it commits.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iss_wrcr_busy_q <= 1'b0;
+    end else if (iss_trap_take_cm) begin
+      iss_wrcr_busy_q <= 1'b0;
+    end else if (iss_fire_is && dec_wrcr) begin
+      iss_wrcr_busy_q <= 1'b1;
+    end else if (iss_commit_cm && cb_head_wrcr) begin
+      iss_wrcr_busy_q <= 1'b0;
+    end
+  end
+
+endmodule
