@@ -193,13 +193,21 @@ the load return path. Each has its own write port into the buffer.
 Commit takes one done entry per cycle from the head. It writes the register
 file through write port 0, hands a store to the store queue, ORs the flags
 into the sticky flags and pushes the report (tag, flags, trap, cause, host
-data) into the 64-entry report queue, which drives the retire port. A full
-report queue stops commit.
+data) into the 64-entry report queue. A full report queue stops commit.
 
 Two kinds of report are pushed as placeholders and completed later. A store's
 placeholder is completed when the L1 accepts its request, so a reported store
 has reached the L1. An early-committed divide's placeholder is completed when
-the divide finishes. The retire port offers only complete reports, in order.
+the divide finishes.
+
+The retire port is driven by a report register behind the queue, so every
+retire output is a flop and the queue's 64:1 head select ends at that
+register. The head report moves into the register once it is complete and
+the register is empty or being taken. Reports therefore leave at one per
+cycle under a steady ``retire_ready``, and a placeholder at the head holds
+back every younger report. The register adds one cycle between a report
+becoming complete and its offer (``doc/interface.rst``, section 4). Commit
+still stops at 64 waiting reports, the one in the register included.
 
 An entry whose flags meet an enabled trap, an illegal operation or a failed
 load takes a trap at the head. The pipeline and multiplier valids are

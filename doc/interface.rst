@@ -180,10 +180,10 @@ The ports of ``rdq_top`` are listed below. Directions are seen from the block.
 ----------------
 
 Every input is sampled at the rising edge of ``clk``. No output depends
-combinationally on an input, and ``issue_ready``, ``retire_valid`` and
-``mreq_valid`` are flops. A transfer on a
-valid/ready pair takes place at a rising edge at which both are high, and a
-cycle in this document is the clock period that ends at such an edge.
+combinationally on an input. ``issue_ready``, ``mreq_valid``, ``retire_valid``
+and the ``retire_*`` fields are flops. A transfer on a valid/ready pair takes
+place at a rising edge at which both are high, and a cycle in this document is
+the clock period that ends at such an edge.
 
 The core is expected to launch every input from a flop and to capture every
 output in a flop. The budget outside the block is given below as a delay from
@@ -227,13 +227,15 @@ discarded by a trap or lost at reset produces exactly one report.
 4  Retire protocol
 ==================
 
-Reports leave through a 64-entry report queue in program order. The block
-offers the oldest report by raising ``retire_valid``, and it holds
-``retire_valid`` and every ``retire_*`` field stable until a cycle in which
-``retire_ready`` is high. The host may hold ``retire_ready`` low for any
-number of cycles. A full report queue stops the block from committing further
-operations, which in turn stops issue once the completion buffer is full.
-Nothing is lost by backpressure on either port.
+Reports leave in program order through a report queue and a report register
+behind it, which drives the retire port. ``retire_valid`` and every
+``retire_*`` field are flops. The block offers the report in the register by
+raising ``retire_valid``, and it holds ``retire_valid`` and every field stable
+until a cycle in which ``retire_ready`` is high. The host may hold
+``retire_ready`` low for any number of cycles. The queue and the register
+hold 64 reports together, and commit stops while all 64 places are taken,
+which in turn stops issue once the completion buffer is full. Nothing is lost
+by backpressure on either port.
 
 The report fields are defined below.
 
@@ -247,11 +249,21 @@ Field                 Content
 ``retire_host``       host result (section 11.1), otherwise 0
 ====================  ========================================================
 
-A report is offered no earlier than the cycle after its operation commits.
-The report of a store is offered only after the L1 has accepted the store's
-request (section 7.3). The report of a divide or square root that committed
-early is offered after it has finished (section 13.3). Younger reports wait
-behind both, because the order of reports never changes.
+A report is complete in the cycle in which its operation commits, with two
+exceptions. The report of a store is complete in the cycle in which the L1
+accepts the store's request (section 7.3). The report of a divide or square
+root that committed early is complete in the cycle in which its result leaves
+the divide engine, the cycle of its ``obs_dwb_fire`` (section 13.3).
+
+Let report *k* be complete in cycle *c*\ :sub:`k`, and let the report before
+it be transferred in cycle *t*\ :sub:`k-1`. Report *k* is offered from cycle
+max(*c*\ :sub:`k` + 2, *t*\ :sub:`k-1` + 1) until the cycle of its transfer.
+Where no report was transferred since reset before it, *t*\ :sub:`k-1` is
+taken as minus infinity. A report is therefore offered two cycles after it is
+complete at the earliest, and reports that are complete leave at one per
+cycle while ``retire_ready`` is high. Because the order never changes, a
+store or early-committed divide whose report is not yet complete holds back
+every younger report.
 
 5  Traps
 ========

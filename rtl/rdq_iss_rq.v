@@ -1,5 +1,5 @@
 // ============================================================================
-// rdq_iss_rq.v : report queue, 64 entries, drives the retire port
+// rdq_iss_rq.v : report queue and retire output register
 // ============================================================================
 
 module rdq_iss_rq (
@@ -77,8 +77,8 @@ module rdq_iss_rq (
   reg  [RDQ_RQ_IDX_W-1:0] rq_head_q;
   reg  [RDQ_RQ_IDX_W-1:0] rq_tail_q;
   reg  [    RQ_CNT_W-1:0] rq_count_q;
-
-  wire                    rq_pop = retire_valid && retire_ready;
+  wire                    rq_pop;
+  reg                     rq_out_valid_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -100,7 +100,9 @@ module rdq_iss_rq (
     end
   end
 
-  assign rq_full       = (rq_count_q == RDQ_RQ_DEPTH[RQ_CNT_W-1:0]);
+  // Commit sees 64 places, the output register included.
+  assign rq_full       = (rq_count_q == RDQ_RQ_DEPTH[RQ_CNT_W-1:0]) ||
+      (rq_out_valid_q && (rq_count_q == RDQ_RQ_DEPTH[RQ_CNT_W-1:0] - 1'b1));
   assign rq_push_index = rq_tail_q;
 
   // --------------------------------------------------------------------------
@@ -198,17 +200,40 @@ module rdq_iss_rq (
   endgenerate
 
   // --------------------------------------------------------------------------
-  // Head report
+  // Retire output register
   // --------------------------------------------------------------------------
+  // The oldest report moves into the output register once it is complete and
+  // the register is empty or being taken, so a placeholder at the head holds
+  // back every report behind it and the port still takes one per cycle.
+  reg  [RQ_W-1:0] rq_out_q;
+
   wire [RQ_W-1:0] rq_head = rq_all[rq_head_q*RQ_W+:RQ_W];
+  wire            rq_head_complete = (rq_count_q != {RQ_CNT_W{1'b0}}) && !rq_pending[rq_head_q];
+  wire            rq_take = rq_out_valid_q && retire_ready;
 
-  // A placeholder at the head holds back every report behind it.
-  assign retire_valid = (rq_count_q != {RQ_CNT_W{1'b0}}) && !rq_pending[rq_head_q];
+  assign rq_pop = rq_head_complete && (!rq_out_valid_q || retire_ready);
 
-  assign retire_tag   = rq_head[RQ_TAG_LO+:RDQ_TAG_W];
-  assign retire_flags = rq_head[RQ_FLAGS_LO+:RDQ_FLAG_W];
-  assign retire_trap  = rq_head[RQ_TRAP_BIT];
-  assign retire_cause = rq_head[RQ_CAUSE_LO+:RDQ_CAUSE_W];
-  assign retire_host  = rq_head[RQ_HOST_LO+:RDQ_HOST_W];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_out_valid_q <= 1'b0;
+    end else if (rq_pop) begin
+      rq_out_valid_q <= 1'b1;
+    end else if (rq_take) begin
+      rq_out_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rq_pop) begin
+      rq_out_q <= rq_head;
+    end
+  end
+
+  assign retire_valid = rq_out_valid_q;
+  assign retire_tag   = rq_out_q[RQ_TAG_LO+:RDQ_TAG_W];
+  assign retire_flags = rq_out_q[RQ_FLAGS_LO+:RDQ_FLAG_W];
+  assign retire_trap  = rq_out_q[RQ_TRAP_BIT];
+  assign retire_cause = rq_out_q[RQ_CAUSE_LO+:RDQ_CAUSE_W];
+  assign retire_host  = rq_out_q[RQ_HOST_LO+:RDQ_HOST_W];
 
 endmodule

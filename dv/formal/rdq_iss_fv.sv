@@ -229,6 +229,9 @@ module rdq_iss_fv (
   wire [RDQ_RQ_IDX_W-1:0] rq_tail = u_dut.u_rq.rq_tail_q;
   wire [RDQ_RQ_DEPTH*RQ_W-1:0] rq_all = u_dut.u_rq.rq_all;
   wire [RQ_W-1:0] rq_in = u_dut.u_rq.rq_in;
+  wire rq_out_valid = u_dut.u_rq.rq_out_valid_q;
+  wire [RQ_W-1:0] rq_out = u_dut.u_rq.rq_out_q;
+  wire [RQ_CNT_W-1:0] rq_held = rq_count + RQ_CNT_W'(rq_out_valid);
 
   wire iq_push = issue_valid && issue_ready;
   wire rq_pop = retire_valid && retire_ready;
@@ -292,6 +295,11 @@ module rdq_iss_fv (
       assert (u_dut.u_cb.cb_store_all == '0);
       assert (u_dut.u_sb.sb_div == '0);
       assert (u_dut.u_rq.rq_pending == '0 && u_dut.u_rq.rq_st_count_q == '0);
+
+      // With no placeholder the head report moves on at once, so an empty
+      // output register has at most the report pushed in the last cycle
+      // behind it.
+      assert (u_dut.u_rq.rq_out_valid_q || u_dut.u_rq.rq_count_q <= 1);
     end
   end
 
@@ -452,9 +460,9 @@ module rdq_iss_fv (
 
   wire              head_ready = cb_valid[cb_head] && cb_done[cb_head];
 
-  // A done head waits at most one cycle, for a full report queue to drain.
+  // A done head waits at most until a report is taken from a full queue.
   always @(posedge clk) begin
-    wait_q <= rst_n && head_ready && !commit && retire_ready;
+    wait_q <= rst_n && head_ready && !commit && rq_pop;
   end
 
   always @(posedge clk) begin
@@ -470,8 +478,9 @@ module rdq_iss_fv (
   always @(posedge clk) begin
     if (rst_n) begin
       assert (!(wait_q && head_ready && !commit));
-      assert (!wait_q || rq_count != RQ_CNT_W'(RDQ_RQ_DEPTH));
+      assert (!wait_q || rq_held != RQ_CNT_W'(RDQ_RQ_DEPTH));
       assert (rq_count <= RQ_CNT_W'(RDQ_RQ_DEPTH));
+      assert (rq_held <= RQ_CNT_W'(RDQ_RQ_DEPTH));
     end
   end
 
@@ -553,12 +562,13 @@ module rdq_iss_fv (
 
   // One report is watched from push to the retire port.
   logic                    rq_watching;
-  logic [RDQ_RQ_IDX_W-1:0] rq_watch_ahead;
+  logic [    RQ_CNT_W-1:0] rq_watch_ahead;
   logic [RDQ_RQ_IDX_W-1:0] rq_watch_index;
   logic [        RQ_W-1:0] rq_watch_report;
 
   wire                     rq_push = commit;
   wire                     rq_watch_out = rq_watching && rq_pop && rq_watch_ahead == 0;
+  wire                     rq_watch_in_out = rq_watch_ahead == 0 && rq_out_valid;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -571,7 +581,7 @@ module rdq_iss_fv (
       end
     end else if (rq_push && watch_rq) begin
       rq_watching     <= 1'b1;
-      rq_watch_ahead  <= RDQ_RQ_IDX_W'(rq_count - rq_pop);
+      rq_watch_ahead  <= rq_held - RQ_CNT_W'(rq_pop);
       rq_watch_index  <= rq_tail;
       rq_watch_report <= rq_in;
     end
@@ -580,13 +590,18 @@ module rdq_iss_fv (
   always @(posedge clk) begin
     if (rst_n) begin
       assert (rq_count <= RQ_CNT_W'(RDQ_RQ_DEPTH));
-      assert (!(rq_push && rq_count == RQ_CNT_W'(RDQ_RQ_DEPTH)));
-      assert (!(rq_pop && rq_count == 0));
+      assert (rq_held <= RQ_CNT_W'(RDQ_RQ_DEPTH));
+      assert (!(rq_push && rq_held == RQ_CNT_W'(RDQ_RQ_DEPTH)));
+      assert (!(u_dut.u_rq.rq_pop && rq_count == 0));
+      assert (retire_valid == rq_out_valid);
       assert (rq_tail == RDQ_RQ_IDX_W'(rq_head + rq_count));
       assert (!rq_watch_out || retire_fields == rq_watch_report);
-      assert (!rq_watching || RQ_CNT_W'(rq_watch_ahead) < rq_count);
-      assert (!rq_watching || rq_watch_index == RDQ_RQ_IDX_W'(rq_head + rq_watch_ahead));
-      assert (!rq_watching || rq_all[rq_watch_index*RQ_W+:RQ_W] == rq_watch_report);
+      assert (!rq_watching || rq_watch_ahead < rq_held);
+      assert (!rq_watching || !rq_watch_in_out || rq_out == rq_watch_report);
+      assert (!rq_watching || rq_watch_in_out ||
+          rq_watch_index == RDQ_RQ_IDX_W'(rq_head + rq_watch_ahead - rq_out_valid));
+      assert (!rq_watching || rq_watch_in_out ||
+          rq_all[rq_watch_index*RQ_W+:RQ_W] == rq_watch_report);
     end
   end
 `endif
@@ -618,7 +633,7 @@ module rdq_iss_fv (
           u_dut.u_sb.sb_set_reg == u_dut.u_sb.sb_clear_reg);
       cover (u_dut.u_sb.sb_clear && !cb_head_onehot[clear_producer]);
       cover (iq_count == 2'(RDQ_IQ_DEPTH));
-      cover (rq_watch_out && rq_count >= 3);
+      cover (rq_watch_out && rq_count >= 2);
       cover (cb_watching && commit && cb_head == cb_watch_index && cb_watch_index != 0);
     end
   end

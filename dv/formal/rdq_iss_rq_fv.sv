@@ -68,7 +68,11 @@ module rdq_iss_rq_fv (
   wire store_push = push && push_pending && push_store;
   wire fill = fill_req && div_waiting;
   wire store_fill = store_fill_req && u_dut.rq_store_waiting;
-  wire pop = retire_valid && retire_ready;
+  wire take = retire_valid && retire_ready;
+
+  // Reports held, in the queue and the output register
+  wire [RQ_CNT_W-1:0] held = u_dut.rq_count_q + RQ_CNT_W'(u_dut.rq_out_valid_q);
+  wire head_complete = u_dut.rq_count_q != '0 && !u_dut.rq_pending[u_dut.rq_head_q];
 
   rdq_iss_rq u_dut (
       .clk          (clk),
@@ -125,7 +129,7 @@ module rdq_iss_rq_fv (
   // --------------------------------------------------------------------------
   logic                    watching;
   logic                    watch_pending;
-  logic [RDQ_RQ_IDX_W-1:0] watch_ahead;
+  logic [    RQ_CNT_W-1:0] watch_ahead;
   logic [RDQ_RQ_IDX_W-1:0] watch_index;
   logic [        RQ_W-1:0] watch_report;
 
@@ -133,7 +137,8 @@ module rdq_iss_rq_fv (
   wire [RQ_W-1:0] retire_fields = {
     retire_tag, retire_flags, retire_trap, retire_cause, retire_host
   };
-  wire watch_out = watching && pop && watch_ahead == 0;
+  wire watch_out = watching && take && watch_ahead == 0;
+  wire watch_in_out = watch_ahead == 0 && u_dut.rq_out_valid_q;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -141,20 +146,21 @@ module rdq_iss_rq_fv (
     end else if (watching) begin
       if (watch_out) begin
         watching <= 1'b0;
-      end else if (pop) begin
+      end else if (take) begin
         watch_ahead <= watch_ahead - 1'b1;
       end
-      if (fill && div_index == watch_index) begin
+      // A complete report may have left its entry, which a later push reuses.
+      if (watch_pending && fill && div_index == watch_index) begin
         watch_pending                      <= 1'b0;
         watch_report[FLAGS_LO+:RDQ_FLAG_W] <= fill_flags;
       end
-      if (store_fill && u_dut.rq_st_fill_index == watch_index) begin
+      if (watch_pending && store_fill && u_dut.rq_st_fill_index == watch_index) begin
         watch_pending <= 1'b0;
       end
     end else if (push && watch) begin
       watching      <= 1'b1;
       watch_pending <= push_pending;
-      watch_ahead   <= RDQ_RQ_IDX_W'(u_dut.rq_count_q - pop);
+      watch_ahead   <= held - RQ_CNT_W'(take);
       watch_index   <= push_index;
       watch_report  <= push_fields;
     end
@@ -186,13 +192,33 @@ module rdq_iss_rq_fv (
   end
 
   // --------------------------------------------------------------------------
+  // Output register
+  // --------------------------------------------------------------------------
+  logic                    hold_q;
+  logic                    flow_q;
+  logic [        RQ_W-1:0] retire_fields_q;
+
+  always @(posedge clk) begin
+    hold_q          <= rst_n && retire_valid && !retire_ready;
+    flow_q          <= rst_n && head_complete && (!retire_valid || retire_ready);
+    retire_fields_q <= retire_fields;
+  end
+
+  // --------------------------------------------------------------------------
   // Properties
   // --------------------------------------------------------------------------
   always @(posedge clk) begin
     if (rst_n) begin
       // Only complete reports leave, in push order, with the divide's flags
-      assert (!retire_valid || !u_dut.rq_pending[u_dut.rq_head_q]);
+      assert (!u_dut.rq_pop || head_complete);
       assert (!watch_out || (!watch_pending && retire_fields == watch_report));
+
+      // An offered report stays until taken, and the next one follows at once
+      assert (!hold_q || (retire_valid && retire_fields == retire_fields_q));
+      assert (!flow_q || retire_valid);
+
+      // Commit is refused exactly when 64 reports are held
+      assert (rq_full == (held == RQ_CNT_W'(RDQ_RQ_DEPTH)));
 
       // Store placeholders complete oldest first, each one once
       assert (!store_out || u_dut.rq_st_fill_index == store_index);
@@ -205,10 +231,13 @@ module rdq_iss_rq_fv (
       assert (u_dut.rq_st_count_q <= ST_CNT_W'(RDQ_SQ_DEPTH));
       assert (u_dut.rq_st_tail_q ==
           RDQ_SQ_IDX_W'(u_dut.rq_st_head_q + u_dut.rq_st_count_q));
-      assert (!watching || RQ_CNT_W'(watch_ahead) < u_dut.rq_count_q);
-      assert (!watching || watch_index == RDQ_RQ_IDX_W'(u_dut.rq_head_q + watch_ahead));
-      assert (!watching || u_dut.rq_all[watch_index*RQ_W+:RQ_W] == watch_report);
-      assert (!watching || u_dut.rq_pending[watch_index] == watch_pending);
+      assert (held <= RQ_CNT_W'(RDQ_RQ_DEPTH));
+      assert (!watching || watch_ahead < held);
+      assert (!watching || !watch_in_out || (!watch_pending && u_dut.rq_out_q == watch_report));
+      assert (!watching || watch_in_out || watch_index ==
+          RDQ_RQ_IDX_W'(u_dut.rq_head_q + watch_ahead - u_dut.rq_out_valid_q));
+      assert (!watching || watch_in_out || u_dut.rq_all[watch_index*RQ_W+:RQ_W] == watch_report);
+      assert (!watching || watch_in_out || u_dut.rq_pending[watch_index] == watch_pending);
       assert (!store_watching || store_ahead < u_dut.rq_st_count_q);
       assert (!store_watching ||
           u_dut.rq_st_all[RDQ_SQ_IDX_W'(u_dut.rq_st_head_q + store_ahead)*RDQ_RQ_IDX_W+:RDQ_RQ_IDX_W]
@@ -271,6 +300,8 @@ module rdq_iss_rq_fv (
   always @(posedge clk) begin
     if (rst_n) begin
       cover (watch_out && watch_was_div && retire_flags != '0);
+      cover (hold_q && take && u_dut.rq_count_q >= RQ_CNT_W'(2));
+      cover (flow_q && take && u_dut.rq_pop);
       cover (store_out && store_ahead == '0 && u_dut.rq_st_count_q >= ST_CNT_W'(2));
       cover (!retire_valid && u_dut.rq_count_q >= RQ_CNT_W'(3));
       cover (fill && store_fill);

@@ -162,14 +162,10 @@ module rdq_iss_chk (
   // --------------------------------------------------------------------------
   // Port handshakes
   // --------------------------------------------------------------------------
+  // An offered report keeps its valid and every field until it is taken.
   a_retire_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
-      rst_n
-  ) || !$past(
-      retire_valid && !retire_ready
-  ) || (retire_valid && retire_fields == $past(
-      retire_fields
-  )));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_valid && !retire_ready |=> retire_valid && $stable(retire_fields));
 
   a_ready_after_reset :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) || !issue_ready);
@@ -191,14 +187,16 @@ module rdq_iss_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !(iq_pop && iq_count == 0));
 
   a_rq_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) rq_count <= CHK_RQ_CNT_W'(RDQ_RQ_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_count <= CHK_RQ_CNT_W'(RDQ_RQ_DEPTH) &&
+      rq_count + CHK_RQ_CNT_W'(retire_valid) <= CHK_RQ_CNT_W'(RDQ_RQ_DEPTH));
 
   a_rq_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rq_push && rq_count == CHK_RQ_CNT_W'(RDQ_RQ_DEPTH)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(rq_push && rq_count + CHK_RQ_CNT_W'(retire_valid) == CHK_RQ_CNT_W'(RDQ_RQ_DEPTH)));
 
   a_rq_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(retire_valid && retire_ready && rq_count == 0));
+  assert property (@(posedge clk) disable iff (!rst_n) !(rdq_iss.u_rq.rq_pop && rq_count == 0));
 
   // --------------------------------------------------------------------------
   // Completion buffer order
@@ -450,9 +448,23 @@ module rdq_iss_chk (
   a_div_fill_pending :
   assert property (@(posedge clk) disable iff (!rst_n) !rq_fill || rq_pending[rq_fill_index]);
 
+  // Only a complete report enters the retire output register.
   a_retire_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !retire_valid || !rq_pending[rdq_iss.u_rq.rq_head_q]);
+      !rdq_iss.u_rq.rq_pop || !rq_pending[rdq_iss.u_rq.rq_head_q]);
+
+  // A complete report at the queue head is offered in the next cycle when
+  // the output register is empty or being taken.
+  a_retire_flow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_count != '0 && !rq_pending[rdq_iss.u_rq.rq_head_q] && (!retire_valid || retire_ready)
+      |=> retire_valid);
+
+  // Commit is refused exactly when 64 reports are held, the one offered
+  // included.
+  a_rq_capacity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_full == (rq_count + CHK_RQ_CNT_W'(retire_valid) == CHK_RQ_CNT_W'(RDQ_RQ_DEPTH)));
 
   a_store_commit_space :
   assert property (@(posedge clk) disable iff (!rst_n) !(st_commit && rq_full));
@@ -485,6 +497,7 @@ module rdq_iss_chk (
   // module this checker is bound into.
   localparam integer CHK_SEQ_W = RDQ_CB_IDX_W + 1;
   localparam integer CHK_AGE_W = 4;
+  localparam integer CHK_RSEQ_W = RDQ_RQ_IDX_W + 1;
   localparam integer CHK_IQ_W = RDQ_OPC_W + RDQ_FMT_W + RDQ_RM_W + 4 * RDQ_REG_W + RDQ_TAG_W +
       RDQ_HOST_W;
 
@@ -523,8 +536,10 @@ module rdq_iss_chk (
   logic [   RDQ_REG_W-1:0] chk_race_reg_q;
   logic [RDQ_CB_IDX_W-1:0] chk_race_index_q;
   logic [    CHK_IQ_W-1:0] chk_iq_model         [2];
-  logic [CHK_RETIRE_W-1:0] chk_reports          [RDQ_RQ_DEPTH];
-  logic [RDQ_RQ_IDX_W-1:0] chk_report_order     [$];
+  logic [  CHK_RSEQ_W-1:0] chk_push_seq;
+  logic [  CHK_RSEQ_W-1:0] chk_take_seq;
+  logic [CHK_RETIRE_W-1:0] chk_reports          [2**CHK_RSEQ_W];
+  logic [  CHK_RSEQ_W-1:0] chk_index_seq        [RDQ_RQ_DEPTH];
   logic                    chk_report_any;
   logic [CHK_RETIRE_W-1:0] chk_report_head;
 
@@ -580,33 +595,33 @@ module rdq_iss_chk (
     end
   end
 
-  // Report queue. Reports are kept by their queue index, so that the flags
-  // of a divide placeholder can be filled in place.
+  // Reports held, numbered in push order. A report in the output register
+  // has left its entry, which a younger report may take, so the divide's
+  // flags go to the youngest report pushed to the filled index.
   always @(posedge clk) begin
     if (!rst_n) begin
-      chk_report_order.delete();
+      chk_push_seq <= '0;
+      chk_take_seq <= '0;
     end else begin
-      if (chk_rq_pop && chk_report_order.size() != 0) begin
-        void'(chk_report_order.pop_front());
-      end
       if (rq_push) begin
-        chk_report_order.push_back(chk_rq_tail);
+        chk_push_seq <= chk_push_seq + 1'b1;
+      end
+      if (chk_rq_pop) begin
+        chk_take_seq <= chk_take_seq + 1'b1;
       end
     end
-  end
-
-  always @(posedge clk) begin
     if (rq_push) begin
-      chk_reports[chk_rq_tail] <= chk_rq_in;
+      chk_reports[chk_push_seq]  <= chk_rq_in;
+      chk_index_seq[chk_rq_tail] <= chk_push_seq;
     end
     if (rq_fill) begin
-      chk_reports[rq_fill_index][CHK_FLAGS_LO+:RDQ_FLAG_W] <= rq_fill_flags;
+      chk_reports[chk_index_seq[rq_fill_index]][CHK_FLAGS_LO+:RDQ_FLAG_W] <= rq_fill_flags;
     end
   end
 
   always_comb begin
-    chk_report_any  = chk_report_order.size() != 0;
-    chk_report_head = chk_report_any ? chk_reports[chk_report_order[0]] : '0;
+    chk_report_any  = chk_push_seq != chk_take_seq;
+    chk_report_head = chk_reports[chk_take_seq];
   end
 
   // --------------------------------------------------------------------------
@@ -678,10 +693,11 @@ module rdq_iss_chk (
   // --------------------------------------------------------------------------
   // Progress
   // --------------------------------------------------------------------------
-  // A done head commits at once, or one cycle later behind a full report queue.
+  // A done head commits at once, or in the cycle after a report is taken
+  // from a full report queue.
   a_commit_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chk_head_ready && !cb_commit && retire_ready && !chk_early_busy |=>
+      chk_head_ready && !cb_commit && chk_rq_pop && !chk_early_busy |=>
       !chk_head_ready || cb_commit || chk_early_busy);
 
   // --------------------------------------------------------------------------
