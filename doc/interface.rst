@@ -1310,7 +1310,9 @@ divide engine and the load return.
    * - ``obs_stall_struct``
      - 1
      - The operation in IS has its sources available and waits for one of the
-       reasons of section 13.2.
+       reasons of section 13.2. This includes a ``WRCR`` that waits for an
+       empty completion buffer and an idle divide engine, and an operation
+       that waits behind a ``WRCR`` that has not committed.
 
 For every issued operation that is neither illegal, a load nor discarded, the
 cycle of its result write minus the cycle of its ``obs_is_fire`` equals the

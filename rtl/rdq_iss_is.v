@@ -248,8 +248,9 @@ module rdq_iss_is (
   assign iss_fire_is = iss_head_is && iss_sources_ready_is && !iss_struct_is &&
       !iss_serial_block_is && !iss_trap_take_cm;
 
-  // Structural stall with the sources available
-  assign iss_stall_struct_is = iss_head_is && iss_sources_ready_is && iss_struct_is;
+  // Structural stall with the sources available, WRCR serialization included
+  assign iss_stall_struct_is = iss_head_is && iss_sources_ready_is &&
+      (iss_struct_is || iss_serial_block_is);
 
   // Memory queues
   assign iss_ld_alloc = iss_fire_is && dec_load;

@@ -62,6 +62,8 @@ class Bench:
         self.issue_cycle = {}
         self.accept_cycle = {}
         self.wb_cycle = {}
+        self.offer_cycle = {}
+        self.stall_cycles = set()
         self.cycle = 0
         self.next_tag = 1
 
@@ -95,6 +97,10 @@ class Bench:
                 self.issue_cycle[int(dut.obs_is_tag.value)] = self.cycle
             if int(dut.obs_wb_fire.value):
                 self.wb_cycle[int(dut.obs_wb_tag.value)] = self.cycle
+            if int(dut.obs_stall_struct.value):
+                self.stall_cycles.add(self.cycle)
+            if int(dut.retire_valid.value):
+                self.offer_cycle.setdefault(int(dut.retire_tag.value), self.cycle)
             if int(dut.retire_valid.value) and int(dut.retire_ready.value):
                 self.reports.append(
                     dict(
@@ -452,4 +458,59 @@ async def test_flag_trap(dut):
     read_again = await bench.issue(OP_RDCR)
     await bench.wait_reports(bench.next_tag - 1)
     bench.check_plain(read_again, host=0x01)
+    check_order(bench)
+
+
+@cocotb.test()
+async def test_wrcr_stall_struct(dut):
+    """obs_stall_struct is high while a WRCR waits for the completion buffer
+    to drain, and while an operation waits behind the uncommitted WRCR."""
+    bench = await start(dut)
+    await bench.set_reg(1, D128_ONE)
+    await bench.set_reg(2, D128_TWO)
+    await bench.wait_reports(4)
+    add = await bench.issue(OP_ADD, src0=1, src1=2, dst=3)
+    write = await bench.issue(OP_WRCR, host=0)
+    read = await bench.issue(OP_MVRL, src0=1)
+    await bench.wait_reports(7)
+    bench.check_plain(write)
+    bench.check_plain(read, host=D128_ONE & MASK64)
+
+    # The WRCR is in IS from the cycle after the add issues and waits for
+    # the add to commit. The move is in IS from the cycle after the WRCR
+    # issues and waits for the WRCR to commit.
+    add_is = bench.issue_cycle[add]
+    write_is = bench.issue_cycle[write]
+    read_is = bench.issue_cycle[read]
+    assert write_is - add_is > PIPE_LATENCY, (add_is, write_is)
+    assert read_is - write_is > PIPE_LATENCY, (write_is, read_is)
+    waits = list(range(add_is + 1, write_is)) + list(range(write_is + 1, read_is))
+    missing = [cycle for cycle in waits if cycle not in bench.stall_cycles]
+    assert not missing, f"obs_stall_struct low in waiting cycles {missing}"
+    assert write_is not in bench.stall_cycles and read_is not in bench.stall_cycles
+
+
+@cocotb.test()
+async def test_report_timing(dut):
+    """With retire_ready high, an operation that commits in the cycle after
+    its pipeline write is offered two cycles after that commit, and reports
+    that are complete together leave one per cycle."""
+    bench = await start(dut)
+    await bench.set_reg(1, D128_ONE)
+    await bench.set_reg(2, D128_TWO)
+    await bench.wait_reports(4)
+    await ClockCycles(dut.clk, 4)
+    single = await bench.issue(OP_ADD, src0=1, src1=2, dst=3)
+    await bench.wait_reports(5)
+    assert bench.offer_cycle[single] == bench.wb_cycle[single] + 3, \
+        (bench.wb_cycle[single], bench.offer_cycle[single])
+
+    burst = []
+    for number in range(6):
+        burst.append(await bench.issue(OP_ADD, src0=1, src1=2, dst=4 + number))
+    await bench.wait_reports(11)
+    offers = [bench.offer_cycle[tag] for tag in burst]
+    writes = [bench.wb_cycle[tag] for tag in burst]
+    assert offers == [cycle + 3 for cycle in writes], (writes, offers)
+    assert offers == list(range(offers[0], offers[0] + len(burst))), offers
     check_order(bench)
