@@ -177,19 +177,37 @@ module rdq_iss_is (
   wire iss_div_hit0_is = iss_div_early_e8 && sb_div0;
   wire iss_div_hit1_is = iss_div_early_e8 && sb_div1;
   wire iss_div_hit2_is = iss_div_early_e8 && sb_div2;
-  wire iss_ldq_hit0_is = ldq_wb_valid && !sb_div0 && (ldq_wb_index == sb_producer0);
-  wire iss_ldq_hit1_is = ldq_wb_valid && !sb_div1 && (ldq_wb_index == sb_producer1);
-  wire iss_ldq_hit2_is = ldq_wb_valid && !sb_div2 && (ldq_wb_index == sb_producer2);
+  wire iss_ldq_wait0_is = ldq_wb_valid && !sb_div0;
+  wire iss_ldq_wait1_is = ldq_wb_valid && !sb_div1;
+  wire iss_ldq_wait2_is = ldq_wb_valid && !sb_div2;
   wire iss_done0_is = cb_read_done0 && !sb_div0;
   wire iss_done1_is = cb_read_done1 && !sb_div1;
   wire iss_done2_is = cb_read_done2 && !sb_div2;
 
-  wire iss_ready0_is = !iss_use0_is || !sb_pending0 || iss_done0_is || iss_pipe_hit0_is ||
-      iss_div_hit0_is || iss_ldq_hit0_is;
-  wire iss_ready1_is = !dec_use_src1 || !sb_pending1 || iss_done1_is || iss_pipe_hit1_is ||
-      iss_div_hit1_is || iss_ldq_hit1_is;
-  wire iss_ready2_is = !dec_use_src2 || !sb_pending2 || iss_done2_is || iss_pipe_hit2_is ||
-      iss_div_hit2_is || iss_ldq_hit2_is;
+  // Ready without the load return
+  wire iss_early0_is = !iss_use0_is || !sb_pending0 || iss_done0_is || iss_pipe_hit0_is ||
+      iss_div_hit0_is;
+  wire iss_early1_is = !dec_use_src1 || !sb_pending1 || iss_done1_is || iss_pipe_hit1_is ||
+      iss_div_hit1_is;
+  wire iss_early2_is = !dec_use_src2 || !sb_pending2 || iss_done2_is || iss_pipe_hit2_is ||
+      iss_div_hit2_is;
+
+  // The registered load index reaches IS late. It selects one of the
+  // readiness results formed for each of its values, so that it passes no
+  // producer compare on its way to the issue decision.
+  wire [RDQ_CB_DEPTH-1:0] iss_ready_by_load_is;
+
+  genvar load_index;
+  generate
+    for (load_index = 0; load_index < RDQ_CB_DEPTH; load_index = load_index + 1) begin : gen_load
+      wire [RDQ_CB_IDX_W-1:0] index = load_index;
+
+      assign iss_ready_by_load_is[load_index] =
+          (iss_early0_is || (iss_ldq_wait0_is && (sb_producer0 == index))) &&
+          (iss_early1_is || (iss_ldq_wait1_is && (sb_producer1 == index))) &&
+          (iss_early2_is || (iss_ldq_wait2_is && (sb_producer2 == index)));
+    end
+  endgenerate
 
   reg [RDQ_DATA_W-1:0] iss_data0_is;
   reg [RDQ_DATA_W-1:0] iss_data1_is;
@@ -237,7 +255,7 @@ module rdq_iss_is (
   reg iss_wrcr_busy_q;
 
   wire iss_head_is = iq_valid && !iss_trap_pending_q;
-  wire iss_sources_ready_is = iss_ready0_is && iss_ready1_is && iss_ready2_is;
+  wire iss_sources_ready_is = iss_ready_by_load_is[ldq_wb_index];
   wire iss_slot_conflict_is = dec_engine ? slot_engine_busy : (slot_pipe_busy && !dec_load);
   wire iss_unit_busy_is = (dec_bmul && slot_bmul_busy) || (dec_dmul && slot_dmul_busy) ||
       (dec_div && slot_div_busy);
