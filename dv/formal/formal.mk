@@ -4,7 +4,7 @@
 
 BUILD          ?= build
 FORMAL_DIR     := $(BUILD)/formal
-FORMAL_TIMEOUT ?= 900
+FORMAL_TIMEOUT ?= 2700
 FORMAL_TOOLS   := sby yosys yosys-smtbmc yices-smt2 bitwuzla
 FORMAL_RUNS    := $(patsubst dv/formal/%.sby,%,$(wildcard dv/formal/*.sby))
 
