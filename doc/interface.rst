@@ -258,10 +258,10 @@ the divide engine, the cycle of its ``obs_dwb_fire`` (section 13.3).
 Let report *k* be complete in cycle *c*\ :sub:`k`, and let the report before
 it be transferred in cycle *t*\ :sub:`k-1`. Report *k* is offered from cycle
 max(*c*\ :sub:`k` + 2, *t*\ :sub:`k-1` + 1) until the cycle of its transfer.
-Where no report was transferred since reset before it, *t*\ :sub:`k-1` is
-taken as minus infinity. A report is therefore offered two cycles after it is
-complete at the earliest, and reports that are complete leave at one per
-cycle while ``retire_ready`` is high. Because the order never changes, a
+For the first report after reset the second term is left out. A report is
+therefore offered two cycles after it is complete at the earliest, and
+reports that are complete leave at one per cycle while ``retire_ready`` is
+high. Because the order never changes, a
 store or early-committed divide whose report is not yet complete holds back
 every younger report.
 
