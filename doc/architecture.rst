@@ -197,7 +197,11 @@ the load return path. Each has its own write port into the buffer.
 Commit takes one done entry per cycle from the head. It writes the register
 file through write port 0, hands a store to the store queue, ORs the flags
 into the sticky flags and pushes the report (tag, flags, trap, cause, host
-data) into the 64-entry report queue. A full report queue stops commit.
+data) into the report queue. The queue and the report register behind it
+hold 64 reports together, and commit stops while all 64 places are taken. The
+queue still has 64 entries, because a placeholder at its head leaves the
+register empty. A trap waits at the head under the same condition, because
+its report needs a place as well.
 
 Two kinds of report are pushed as placeholders and completed later. A store's
 placeholder is completed when the L1 accepts its request, so a reported store

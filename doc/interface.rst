@@ -249,7 +249,8 @@ Field                 Content
 ``retire_host``       host result (section 11.1), otherwise 0
 ====================  ========================================================
 
-A report is complete in the cycle in which its operation commits, with two
+A report is complete in the cycle in which its operation commits, and a trap
+report in the cycle in which its trap is taken (section 5.2), with two
 exceptions. The report of a store is complete in the cycle in which the L1
 accepts the store's request (section 7.3). The report of a divide or square
 root that committed early is complete in the cycle in which its result leaves
@@ -295,8 +296,10 @@ result (section 12.2). An exact tiny result raises no flag and cannot trap.
 5.2  Trap report and discard
 ----------------------------
 
-A trap is taken when the trapping operation reaches the head of the completion
-buffer. In that cycle the following happens:
+A trap is taken when the trapping operation is at the head of the completion
+buffer and fewer than 64 reports wait in the report queue and the report
+register. While all 64 places are taken, the trapping operation waits at the
+head as a commit would. In the cycle the trap is taken the following happens:
 
 * the trapping operation writes no register, no store and no sticky flag,
 * its report is pushed with ``retire_trap`` set, the cause, and the flags it
@@ -1138,7 +1141,11 @@ of the class. BMUL, FMA and DCVT share the binary multiplier, so any two of
 them are at least 7 cycles apart. The decimal multiplier holds one operation
 from IS until its result reaches the pipeline, 4 cycles before its latency
 ends. The divide engine holds one divide or square root at a time, of either
-radix, from IS until its result is forwarded.
+radix, from IS until its result is forwarded, and the next divide or square
+root can be in IS in the cycle in which that result is forwarded. A divide, square root
+or decimal multiply cancelled by a trap keeps its unit and its pipeline slot
+until its result would have been forwarded or would have reached the
+pipeline. It writes nothing, and ``obs_dwb_fire`` stays low for it.
 
 A load has no fixed latency. Its result can be forwarded in the cycle after
 its response arrives, so a dependent can be in IS in that cycle.
