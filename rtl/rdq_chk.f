@@ -2,6 +2,7 @@
 // rdq_chk.f : bound checkers of rdq_top
 // ============================================================================
 rtl/checkers/rdq_iss_chk.sv
+rtl/checkers/rdq_iss_eng_chk.sv
 rtl/checkers/rdq_top_chk.sv
 rtl/checkers/rdq_rf_chk.sv
 rtl/checkers/rdq_bdiv_chk.sv
