@@ -102,7 +102,7 @@ bind rdq_iss rdq_iss_eng_chk u_iss_eng_chk (
     .rq_store_index  (u_rq.rq_st_fill_index),
     .rq_pending      (u_rq.rq_pending),
     .rq_head         (u_rq.rq_head_q),
-    .retire_valid    (retire_valid),
+    .rq_pop          (u_rq.rq_pop),
     .slot_inject_hit (u_slot.slot_inject_hit),
     .slot_inject     (u_slot.slot_inject),
     .valid_e3        (iss_valid_e3)

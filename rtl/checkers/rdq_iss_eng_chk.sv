@@ -37,7 +37,7 @@ module rdq_iss_eng_chk (
     rq_store_index,
     rq_pending,
     rq_head,
-    retire_valid,
+    rq_pop,
     slot_inject_hit,
     slot_inject,
     valid_e3
@@ -94,7 +94,7 @@ module rdq_iss_eng_chk (
   input logic [RDQ_RQ_IDX_W-1:0] rq_store_index;
   input logic [RDQ_RQ_DEPTH-1:0] rq_pending;
   input logic [RDQ_RQ_IDX_W-1:0] rq_head;
-  input logic retire_valid;
+  input logic rq_pop;
 
   // E4 slot
   input logic [CHK_RECORDS-1:0] slot_inject_hit;
@@ -286,7 +286,7 @@ module rdq_iss_eng_chk (
       rq_pending[rq_store_index]);
 
   a_eng_retire_complete :
-  assert property (@(posedge clk) disable iff (!rst_n) retire_valid |-> !rq_pending[rq_head]);
+  assert property (@(posedge clk) disable iff (!rst_n) rq_pop |-> !rq_pending[rq_head]);
 
   // Every waiting placeholder has exactly one completer.
   generate
