@@ -206,62 +206,59 @@ module rdq_iss_eng_fv (
   );
 
   // --------------------------------------------------------------------------
-  // Unit state, through the submodule ports
+  // Unit state, through the submodules
   // --------------------------------------------------------------------------
-  wire                        alloc = u_dut.u_cb.cb_alloc;
-  wire                        commit = u_dut.u_cb.cb_commit;
-  wire                        trap = u_dut.u_cb.cb_flush;
-  wire [    RDQ_CB_IDX_W-1:0] cb_tail = u_dut.u_cb.cb_tail;
-  wire [    RDQ_CB_DEPTH-1:0] cb_head_onehot = u_dut.u_cb.cb_head_onehot;
-  wire [    RDQ_CB_IDX_W-1:0] cb_head = u_dut.u_cb.cb_head_q;
-  wire [        CB_CNT_W-1:0] cb_count = u_dut.u_cb.cb_count_q;
-  wire [    RDQ_CB_DEPTH-1:0] cb_valid = u_dut.u_cb.cb_valid;
-  wire [    RDQ_CB_DEPTH-1:0] cb_done = u_dut.u_cb.cb_done;
-  wire [    RDQ_CB_DEPTH-1:0] cb_div = u_dut.u_cb.cb_div_all;
-  wire [    RDQ_CB_DEPTH-1:0] cb_early = u_dut.u_cb.cb_early_all;
-  wire [    RDQ_CB_DEPTH-1:0] cb_write_reg = u_dut.u_cb.cb_write_reg_all;
-  wire [    RDQ_CB_DEPTH-1:0] cb_store = u_dut.u_cb.cb_store_all;
-  wire [RDQ_CB_DEPTH*RDQ_REG_W-1:0] cb_dst = u_dut.u_cb.cb_dst_all;
-  wire                        cb_pipe_wb = u_dut.u_cb.cb_pipe_wb;
-  wire [    RDQ_CB_IDX_W-1:0] cb_pipe_index = u_dut.u_cb.cb_pipe_index;
-  wire                        early_commit = u_dut.u_div.div_early_commit;
+  wire                               alloc = u_dut.u_cb.cb_alloc;
+  wire                               commit = u_dut.u_cb.cb_commit;
+  wire                               trap = u_dut.u_cb.cb_flush;
+  wire  [          RDQ_CB_IDX_W-1:0] cb_tail = u_dut.u_cb.cb_tail;
+  wire  [          RDQ_CB_DEPTH-1:0] cb_head_onehot = u_dut.u_cb.cb_head_onehot;
+  wire  [          RDQ_CB_IDX_W-1:0] cb_head = u_dut.u_cb.cb_head_q;
+  wire  [              CB_CNT_W-1:0] cb_count = u_dut.u_cb.cb_count_q;
+  wire  [          RDQ_CB_DEPTH-1:0] cb_valid = u_dut.u_cb.cb_valid;
+  wire  [          RDQ_CB_DEPTH-1:0] cb_done = u_dut.u_cb.cb_done;
+  wire  [          RDQ_CB_DEPTH-1:0] cb_div = u_dut.u_cb.cb_div_all;
+  wire  [          RDQ_CB_DEPTH-1:0] cb_early = u_dut.u_cb.cb_early_all;
+  wire  [          RDQ_CB_DEPTH-1:0] cb_write_reg = u_dut.u_cb.cb_write_reg_all;
+  wire  [          RDQ_CB_DEPTH-1:0] cb_store = u_dut.u_cb.cb_store_all;
+  wire  [RDQ_CB_DEPTH*RDQ_REG_W-1:0] cb_dst = u_dut.u_cb.cb_dst_all;
+  wire                               early_commit = u_dut.u_div.div_early_commit;
 
-  wire [        RDQ_NREG-1:0] sb_pending = u_dut.u_sb.sb_pending;
-  wire [        RDQ_NREG-1:0] sb_div = u_dut.u_sb.sb_div;
-  wire [RDQ_NREG*RDQ_CB_IDX_W-1:0] sb_producers = u_dut.u_sb.sb_producers;
+  wire  [              RDQ_NREG-1:0] sb_pending = u_dut.u_sb.sb_pending;
+  wire  [              RDQ_NREG-1:0] sb_div = u_dut.u_sb.sb_div;
+  wire  [ RDQ_NREG*RDQ_CB_IDX_W-1:0] sb_producers = u_dut.u_sb.sb_producers;
 
-  wire                        div_issue = u_dut.u_div.div_issue;
-  wire                        div_finish = u_dut.u_div.div_finish;
-  wire                        div_live = u_dut.u_div.div_live_q;
-  wire                        div_early = u_dut.u_div.div_early;
-  wire                        div_write_q = u_dut.u_div.div_write_q;
-  wire [       RDQ_REG_W-1:0] div_dst = u_dut.u_div.div_dst;
-  wire [    RDQ_RQ_IDX_W-1:0] div_report = u_dut.u_div.div_report;
-  wire [    RDQ_CB_IDX_W-1:0] div_index = u_dut.u_div.div_index;
+  wire                               div_issue = u_dut.u_div.div_issue;
+  wire                               div_finish = u_dut.u_div.div_finish;
+  wire                               div_live = u_dut.u_div.div_live_q;
+  wire                               div_early = u_dut.u_div.div_early;
+  wire                               div_write_q = u_dut.u_div.div_write_q;
+  wire  [             RDQ_REG_W-1:0] div_dst = u_dut.u_div.div_dst;
+  wire  [          RDQ_RQ_IDX_W-1:0] div_report = u_dut.u_div.div_report;
+  wire  [          RDQ_CB_IDX_W-1:0] div_index = u_dut.u_div.div_index;
 
-  wire                        engine_issue = u_dut.u_slot.slot_reserve;
-  wire [             K_W-1:0] engine_k = u_dut.u_slot.slot_k;
-  wire [             3:0] inject_hit = u_dut.u_slot.slot_inject_hit;
-  wire                        slot_inject = u_dut.u_slot.slot_inject;
+  wire  [                   K_W-1:0] engine_k = u_dut.u_slot.slot_k;
+  wire  [                       3:0] inject_hit = u_dut.u_slot.slot_inject_hit;
+  wire                               slot_inject = u_dut.u_slot.slot_inject;
 
-  wire                        rq_push = u_dut.u_rq.rq_push;
-  wire                        rq_push_pending = u_dut.u_rq.rq_push_pending;
-  wire                        rq_push_store = u_dut.u_rq.rq_push_store;
-  wire [    RDQ_RQ_IDX_W-1:0] rq_push_index = u_dut.u_rq.rq_push_index;
-  wire                        rq_fill = u_dut.u_rq.rq_fill;
-  wire [    RDQ_RQ_IDX_W-1:0] rq_fill_index = u_dut.u_rq.rq_fill_index;
-  wire                        rq_store_fill = u_dut.u_rq.rq_store_fill;
-  wire [    RDQ_RQ_DEPTH-1:0] rq_pending = u_dut.u_rq.rq_pending;
-  wire [    RDQ_RQ_IDX_W-1:0] rq_head = u_dut.u_rq.rq_head_q;
-  wire [        RQ_CNT_W-1:0] rq_count = u_dut.u_rq.rq_count_q;
-  wire [    RDQ_RQ_IDX_W-1:0] rq_st_fill_index = u_dut.u_rq.rq_st_fill_index;
-  wire [        ST_CNT_W-1:0] rq_st_count = u_dut.u_rq.rq_st_count_q;
+  wire                               rq_push = u_dut.u_rq.rq_push;
+  wire                               rq_push_pending = u_dut.u_rq.rq_push_pending;
+  wire                               rq_push_store = u_dut.u_rq.rq_push_store;
+  wire  [          RDQ_RQ_IDX_W-1:0] rq_push_index = u_dut.u_rq.rq_push_index;
+  wire                               rq_fill = u_dut.u_rq.rq_fill;
+  wire  [          RDQ_RQ_IDX_W-1:0] rq_fill_index = u_dut.u_rq.rq_fill_index;
+  wire                               rq_store_fill = u_dut.u_rq.rq_store_fill;
+  wire  [          RDQ_RQ_DEPTH-1:0] rq_pending = u_dut.u_rq.rq_pending;
+  wire  [          RDQ_RQ_IDX_W-1:0] rq_head = u_dut.u_rq.rq_head_q;
+  wire  [              RQ_CNT_W-1:0] rq_count = u_dut.u_rq.rq_count_q;
+  wire  [          RDQ_RQ_IDX_W-1:0] rq_st_fill_index = u_dut.u_rq.rq_st_fill_index;
+  wire  [              ST_CNT_W-1:0] rq_st_count = u_dut.u_rq.rq_st_count_q;
 
   // --------------------------------------------------------------------------
   // Environment
   // --------------------------------------------------------------------------
   // Reset is applied in the first cycle only. Every operation may issue.
-  logic started = 1'b0;
+  logic                              started = 1'b0;
 
   always @(posedge clk) begin
     started <= 1'b1;
@@ -337,8 +334,8 @@ module rdq_iss_eng_fv (
   logic                    m_div_over;
   logic                    m_div_ok;
 
-  wire [RDQ_REG_W-1:0] head_dst = cb_dst[cb_head*RDQ_REG_W+:RDQ_REG_W];
-  wire m_div_due = m_div_live && m_div_left == '0;
+  wire  [   RDQ_REG_W-1:0] head_dst = cb_dst[cb_head*RDQ_REG_W+:RDQ_REG_W];
+  wire                     m_div_due = m_div_live && m_div_left == '0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -416,7 +413,7 @@ module rdq_iss_eng_fv (
     u_dut.u_slot.gen_record[1].index_q,
     u_dut.u_slot.gen_record[0].index_q
   };
-  wire [   K_W-1:0] bmul_gap = u_dut.u_slot.slot_bmul_gap_q;
+  wire [K_W-1:0] bmul_gap = u_dut.u_slot.slot_bmul_gap_q;
   wire [LEFT_W-1:0] div_left = u_dut.u_slot.slot_div_left_q;
 
   function automatic [K_W-1:0] count_of(input integer record);
@@ -485,19 +482,30 @@ module rdq_iss_eng_fv (
 
   wire [K_W-1:0] gap_near = bmul_gap + K_W'(RDQ_K_BMUL - RDQ_II_BMUL);
   wire [K_W-1:0] gap_far = bmul_gap + K_W'(RDQ_K_FMA - RDQ_II_BMUL);
-  wire youngest_seen = (record_valid[0] && (count_of(0) == gap_near || count_of(0) == gap_far)) ||
-      (record_valid[1] && (count_of(1) == gap_near || count_of(1) == gap_far));
+  wire youngest_seen = (record_valid[0] && (count_of(
+      0
+  ) == gap_near || count_of(
+      0
+  ) == gap_far)) || (record_valid[1] && (count_of(
+      1
+  ) == gap_near || count_of(
+      1
+  ) == gap_far));
   wire [K_W-1:0] bmul_older = (count_of(0) < count_of(1)) ? count_of(0) : count_of(1);
 
   always @(*) begin
     if (rst_n) begin
       assert (bmul_gap == '0 || youngest_seen);
-      assert (bmul_gap != '0 || ((!record_valid[0] || count_of(0) <= K_W'(5)) &&
-          (!record_valid[1] || count_of(1) <= K_W'(5))));
+      assert (bmul_gap != '0 || ((!record_valid[0] || count_of(
+          0
+      ) <= K_W'(5)) && (!record_valid[1] || count_of(
+          1
+      ) <= K_W'(5))));
       assert (!(record_valid[0] && record_valid[1]) || bmul_older + K_W'(2) <= bmul_gap);
       assert (bmul_gap <= K_W'(RDQ_II_BMUL - 1));
-      assert (!record_valid[DIV_RECORD] ||
-          div_left == LEFT_W'(count_of(DIV_RECORD)) + LEFT_W'(E4_TO_E8));
+      assert (!record_valid[DIV_RECORD] || div_left == LEFT_W'(count_of(
+          DIV_RECORD
+      )) + LEFT_W'(E4_TO_E8));
     end
   end
 
@@ -519,10 +527,13 @@ module rdq_iss_eng_fv (
       assert (!m_div_live || div_left == m_div_left);
       assert (!(m_div_live && m_div_left >= LEFT_W'(E4_TO_E8)) ||
           (record_valid[DIV_RECORD] && record_live[DIV_RECORD] &&
-          LEFT_W'(count_of(DIV_RECORD)) + LEFT_W'(E4_TO_E8) == m_div_left &&
+          LEFT_W'(count_of(
+          DIV_RECORD
+      )) + LEFT_W'(E4_TO_E8) == m_div_left &&
           record_index[DIV_RECORD*RDQ_CB_IDX_W+:RDQ_CB_IDX_W] == m_div_index));
-      assert (!record_live[DIV_RECORD] || (m_div_live &&
-          LEFT_W'(count_of(DIV_RECORD)) + LEFT_W'(E4_TO_E8) == m_div_left));
+      assert (!record_live[DIV_RECORD] || (m_div_live && LEFT_W'(count_of(
+          DIV_RECORD
+      )) + LEFT_W'(E4_TO_E8) == m_div_left));
       assert ((ctl_valid[0] && ctl_div[0]) == ec_due[0]);
       assert ((ctl_valid[1] && ctl_div[1]) == ec_due[1]);
       assert (!ec_due[0] || (m_div_live && !m_div_early && stage_index(0) == m_div_index));
@@ -544,8 +555,9 @@ module rdq_iss_eng_fv (
     always @(*) begin
       if (rst_n) begin
         assert ((ctl_valid[stage] && ctl_div[stage]) == (m_div_live && m_div_left == LEFT));
-        assert (!(ctl_valid[stage] && ctl_div[stage]) || m_div_early ||
-            stage_index(stage) == m_div_index);
+        assert (!(ctl_valid[stage] && ctl_div[stage]) || m_div_early || stage_index(
+            stage
+        ) == m_div_index);
         assert (!(ctl_valid[stage] && ctl_div[stage]) || ctl_engine[stage]);
       end
     end
@@ -561,21 +573,22 @@ module rdq_iss_eng_fv (
   // the divide's own record and stages are not counted again.
   for (genvar entry = 0; entry < RDQ_CB_DEPTH; entry++) begin : gen_flight
     logic [STAGES-1:0] in_stage;
-    logic [     2:0] in_record;
+    logic [       2:0] in_record;
 
     for (genvar stage = 0; stage < STAGES; stage++) begin : gen_stage
       if (stage < E3) begin : gen_early
-        assign in_stage[stage] = ctl_valid[stage] && !ctl_engine[stage] &&
-            stage_index(stage) == entry;
+        assign in_stage[stage] = ctl_valid[stage] && !ctl_engine[stage] && stage_index(
+            stage
+        ) == entry;
       end else begin : gen_late
-        assign in_stage[stage] = ctl_valid[stage] && !ctl_div[stage] &&
-            stage_index(stage) == entry;
+        assign in_stage[stage] = ctl_valid[stage] && !ctl_div[stage] && stage_index(stage) == entry;
       end
     end
 
     for (genvar record = 0; record < 3; record++) begin : gen_rec
-      assign in_record[record] = record_valid[record] && record_live[record] &&
-          count_of(record) != '0 && record_index[record*RDQ_CB_IDX_W+:RDQ_CB_IDX_W] == entry;
+      assign in_record[record] = record_valid[record] && record_live[record] && count_of(
+          record
+      ) != '0 && record_index[record*RDQ_CB_IDX_W+:RDQ_CB_IDX_W] == entry;
     end
 
     wire in_div = m_div_live && !m_div_early && m_div_index == entry;
@@ -600,11 +613,11 @@ module rdq_iss_eng_fv (
   // --------------------------------------------------------------------------
   // Stores wait for the L1 in a model of their own, so that the queue's
   // store FIFO is compared with it.
-  logic [RDQ_RQ_IDX_W-1:0] st_report[RDQ_SQ_DEPTH];
+  logic [RDQ_RQ_IDX_W-1:0] st_report                                                [RDQ_SQ_DEPTH];
   logic [RDQ_SQ_IDX_W-1:0] st_first;
   logic [    ST_CNT_W-1:0] st_held;
 
-  wire store_push = rq_push && rq_push_pending && rq_push_store;
+  wire                     store_push = rq_push && rq_push_pending && rq_push_store;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -660,9 +673,8 @@ module rdq_iss_eng_fv (
         assert (!held || rq_pending[st_model(place)]);
         assert (!(held && m_div_early) || st_model(place) != m_div_report);
         if (place + 1 < RDQ_SQ_DEPTH) begin
-          assert (!(ST_CNT_W'(place + 1) < st_held) ||
-              RDQ_RQ_IDX_W'(st_model(place) - rq_head) <
-              RDQ_RQ_IDX_W'(st_model(place + 1) - rq_head));
+          assert (!(ST_CNT_W'(place + 1) < st_held) || RDQ_RQ_IDX_W'(st_model(place) - rq_head) <
+                  RDQ_RQ_IDX_W'(st_model(place + 1) - rq_head));
         end
       end
     end
@@ -708,7 +720,7 @@ module rdq_iss_eng_fv (
   // --------------------------------------------------------------------------
   logic [       SEQ_W-1:0] alloc_seq;
   logic [       SEQ_W-1:0] commit_seq;
-  logic [       SEQ_W-1:0] entry_seq [RDQ_CB_DEPTH];
+  logic [       SEQ_W-1:0] entry_seq  [RDQ_CB_DEPTH];
   logic [RDQ_CB_DEPTH-1:0] discarded;
 
   always @(posedge clk) begin
@@ -832,8 +844,9 @@ module rdq_iss_eng_fv (
       // a store the oldest one
       assert (!rq_fill || (m_div_early && rq_fill_index == m_div_report &&
           rq_pending[rq_fill_index]));
-      assert (!rq_store_fill || (st_held != '0 && rq_st_fill_index == st_model(0) &&
-          rq_pending[rq_st_fill_index]));
+      assert (!rq_store_fill || (st_held != '0 && rq_st_fill_index == st_model(
+          0
+      ) && rq_pending[rq_st_fill_index]));
 
       // Only complete reports leave the queue
       assert (!u_dut.u_rq.rq_pop || !rq_pending[rq_head]);
@@ -851,5 +864,32 @@ module rdq_iss_eng_fv (
       assert (!(slot_inject && iss_valid_e3));
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Reachability
+  // --------------------------------------------------------------------------
+`ifdef FV_COVER
+  // A trap has been taken behind the early-committed divide in flight
+  logic spared;
+
+  always @(posedge clk) begin
+    if (!rst_n || div_issue) begin
+      spared <= 1'b0;
+    end else if (trap && m_div_early) begin
+      spared <= 1'b1;
+    end
+  end
+
+  always @(*) begin
+    if (rst_n) begin
+      cover (early_commit);
+      cover (trap && m_div_early);
+      cover (slot_inject);
+      cover (ldq_wb_valid && cb_valid[ldq_wb_index]);
+      cover (rq_store_fill);
+      cover (spared && rf_wen1 && rq_fill);
+    end
+  end
+`endif
 
 endmodule
