@@ -76,7 +76,8 @@ def wait_window(log, older, waiting):
 async def test_wrcr_stall_count(dut):
     """WRCR behind an add (completion buffer not empty), WRCR behind an
     early-committed divide (divide engine busy) and an add behind a WRCR
-    that has not committed. Each waits with its sources available, so
+    that has not committed. Each waits with its sources available, and so
+    does the closing RDCR behind a WRCR, so
     obs_stall_struct must be high in every cycle of the wait and nowhere
     else, and the stall count must grow by the length of the waits, as it
     does for a divide waiting for the busy divide engine. A dependent add,
@@ -100,14 +101,20 @@ async def test_wrcr_stall_count(dut):
              ("add behind a WRCR", [third, behind], third, behind, True),
              ("divide behind a divide", [engine, queued], engine, queued, True),
              ("dependent add", [producer, consumer], producer, consumer, False))
+    serializing = (first, second, third)
 
     failures = []
     for label, program, older, waiting, structural in cases:
         count = bench.latency.stall_cycles
         start = bench.cycle
-        await bench.run(program + [read_control(note="after")])
+        after = read_control(note="after")
+        await bench.run(program + [after])
         end = bench.cycle
-        window = wait_window(log, older, waiting)
+        window = list(wait_window(log, older, waiting))
+        # The closing RDCR waits behind a WRCR that has not committed, which
+        # is a structural stall of its own.
+        if waiting in serializing:
+            window += [cycle for cycle in wait_window(log, waiting, after) if cycle not in window]
         stalls = [cycle for cycle in range(start, end) if log["stall"].get(cycle)]
         inside = [cycle for cycle in window if log["stall"].get(cycle)]
         outside = [cycle for cycle in stalls if cycle not in window]
