@@ -32,6 +32,8 @@ SYNTH_EFFORT   ?= medium
 SYNTH_GOAL     ?= balanced
 SYNTH_TIMEOUT  ?= 1800
 SYNTH_KEEP     ?=
+# Any value keeps the inner stages in stages/ of the run folder
+SYNTH_STAGES   ?=
 
 # Pipeline units whose inputs come from flops and whose outputs are flops
 SYNTH_STAGE_UNITS := rdq_unp rdq_aln rdq_add rdq_rnd
@@ -64,6 +66,7 @@ define synth_run
 	    -dont_use "$(SYNTH_DONT_USE)" -tie_high "$(SYNTH_TIE_HIGH)" -tie_low "$(SYNTH_TIE_LOW)" \
 	    -threads $(SYNTH_THREADS) -effort $(SYNTH_EFFORT) -goal $(SYNTH_GOAL) \
 	    $(if $(SYNTH_KEEP),-keep "$(SYNTH_KEEP)") \
+	    $(if $(SYNTH_STAGES),-stages $(SYNTH_DIR)/$(1)/stages) \
 	    -I $(SYNTH_INCLUDE) $(3) \
 	    2>&1 | tee $(SYNTH_DIR)/$(1)/synth.log || status=$$?; \
 	if [ -f $(SYNTH_DIR)/$(1)/summary.txt ]; then \

@@ -18,6 +18,7 @@ array set option {
     -tie_high   ""
     -tie_low    ""
     -keep       ""
+    -stages     ""
     -threads    1
     -effort     medium
     -goal       balanced
@@ -135,6 +136,9 @@ foreach path [list $netlist_file $timing_file $endpoint_file $results_file \
                   $estimate_file $cells_file $rules_file $summary_file] {
     file delete -force $path
 }
+if {$option(-stages) ne ""} {
+    file delete -force $option(-stages)
+}
 
 set start_ms [clock milliseconds]
 
@@ -174,7 +178,12 @@ foreach dir $include_dirs {
 read_rtl {*}$read_words $rtl_files
 read_sdc $option(-sdc)
 
-synthesize -effort $option(-effort) -goal $option(-goal)
+# The inner stages guide the equivalence check and leave the netlist as it is.
+set synth_words [list -effort $option(-effort) -goal $option(-goal)]
+if {$option(-stages) ne ""} {
+    lappend synth_words -stages $option(-stages)
+}
+synthesize {*}$synth_words
 
 # ----------------------------------------------------------------------------
 # Reports
