@@ -14,6 +14,16 @@ SIM_RUN       = SIM_SEED=$(SIM_SEED) SIM_TIMEOUT=$(SIM_TIMEOUT) PYTHON=$(PYTHON)
                 bash tools/cocotb_poppy.sh
 
 # ----------------------------------------------------------------------------
+# Gate-level simulation
+# ----------------------------------------------------------------------------
+# The netlist starts from X on the kit's RVT cell models, with their specify
+# blocks off. The models set 10 ps precision, which cannot hold the bench's
+# clock period, so the timescale is overridden.
+GLS_CELL_DIR   = $(or $(ASAP7_DIR),$(FLOW_HOME)/platforms/asap7)/verilog/stdcell
+GLS_CELLS      = $(sort $(wildcard $(GLS_CELL_DIR)/*RVT*.v)) $(wildcard $(GLS_CELL_DIR)/empty.v)
+GLS_SIM_FLAGS := -nospecify --timescale-override 1ns/1ps
+
+# ----------------------------------------------------------------------------
 # Elaboration check
 # ----------------------------------------------------------------------------
 ELAB_TOOL    := gatesyn
