@@ -97,8 +97,9 @@ in ``make test``.
        report leaves
    * - Reset
      - ``test_top_reset``, and ``test_top_basic`` and ``test_top_reset``
-       again from a random start state
-     - reset under traffic, first cycle after reset
+       again from a random start state, ``test_top_xstart``
+     - reset under traffic, first cycle after reset, control outputs
+       known after a reset from power-up
    * - Ordering and hazards
      - ``test_top_ordering``
      - full report queue and buffer, forwarding at every distance
@@ -133,6 +134,11 @@ in ``make test``.
    * - Review cases of the divide path and the memory queues
      - ``test_top_review``
      - the tests named in rows R1 to R9 of ``doc/design_review.rst``
+   * - Synthesized netlist
+     - ``make gls``: ``test_top_xstart`` and ``test_random_mixed`` of
+       ``test_top_random`` on the ASAP7 cell models, outside ``make test``
+     - the latency monitor and the issue queue count are off, because
+       the netlist keeps no observation nets
    * - Mutants
      - ``make mutants`` (``dv/mutants/mutants.tsv``)
      - deliberate one-line faults applied to copies of the RTL, each run

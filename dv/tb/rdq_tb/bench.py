@@ -31,6 +31,11 @@ WATCHDOG_CYCLES = 400
 TRACE = os.environ.get("RDQ_TRACE", "0") == "1"
 ERROR_LIMIT = 200
 
+# A synthesized netlist keeps no observation nets, so a netlist run leaves
+# out the checks that read them: class latencies, the issue queue count and
+# a trap seen by the drop of issue_ready.
+NETLIST = os.environ.get("RDQ_NETLIST", "0") == "1"
+
 
 def scaled(name, default):
     return int(os.environ.get(name, default))
@@ -102,13 +107,16 @@ class Bench:
         self.scoreboard.memory_default = lambda address: self.l1.memory.get(address, 0)
         self.stores_checked = 0
         self.latency = LatencyMonitor(self.model, self.error)
-        self.observe = (dut.obs_is_fire, dut.obs_is_tag, dut.obs_stall_struct)
+        self.observe = None
+        self.wb_nets = ()
+        if not NETLIST:
+            self.observe = (dut.obs_is_fire, dut.obs_is_tag, dut.obs_stall_struct)
 
-        # Result writes, one fire and tag pair per source: pipeline E8,
-        # divide engine, load return
-        self.wb_nets = ((dut.obs_wb_fire, dut.obs_wb_tag),
-                        (dut.obs_dwb_fire, dut.obs_dwb_tag),
-                        (dut.obs_lwb_fire, dut.obs_lwb_tag))
+            # Result writes, one fire and tag pair per source: pipeline E8,
+            # divide engine, load return
+            self.wb_nets = ((dut.obs_wb_fire, dut.obs_wb_tag),
+                            (dut.obs_dwb_fire, dut.obs_dwb_tag),
+                            (dut.obs_lwb_fire, dut.obs_lwb_tag))
         self.wb_sources = len(self.wb_nets)
 
         self.cycle = 0
@@ -297,7 +305,7 @@ class Bench:
         started = (self.release_edge is not None
                    and cycle >= self.release_edge + RESET_TO_READY)
         if started and not self.reset_low and not self.trap_predicted \
-                and ready != (self.occupancy < 2):
+                and self.observe is not None and ready != (self.occupancy < 2):
             self.error(f"cycle {cycle}: issue_ready is {ready} with {self.occupancy} "
                        f"operations in the issue queue")
         taken = None if self.reset_low else self.issue.accepted(ready)
@@ -346,7 +354,8 @@ class Bench:
                     self.log.info(f"cycle {cycle}: report {report}")
                 expected = self.scoreboard.observe(report, cycle)
                 if expected is not None:
-                    self.latency.reported(cycle, expected[0].tag, expected[1])
+                    if self.observe is not None:
+                        self.latency.reported(cycle, expected[0].tag, expected[1])
                     if expected[0].trap:
                         self._trap_reported(cycle)
                 # A trap that the model did not predict is acknowledged as
@@ -357,6 +366,34 @@ class Bench:
                 progress = True
 
         # Observation nets
+        if self.observe is not None:
+            self._observe(cycle, taken)
+
+        # Memory port
+        if self.reset_low:
+            valid = read(self.l1.request_valid)
+            if self.checking_outputs and valid != 0:
+                self.error(f"cycle {cycle}: mreq_valid is {valid} while rst_n is low")
+        else:
+            request = self.l1.sample(cycle, lambda message: self.error(f"cycle {cycle}: {message}"))
+            if request is not None:
+                progress = True
+                if request.write:
+                    self._check_store(cycle, request)
+
+        # Watchdog
+        waiting = self.issue.busy or bool(self.scoreboard.expected) or self.trap.outstanding
+        if progress or not waiting or self.reset_low:
+            self.idle_cycles = 0
+        else:
+            self.idle_cycles += 1
+            if self.idle_cycles == WATCHDOG_CYCLES and not self.hung:
+                self.hung = True
+                self.error(f"cycle {cycle}: watchdog, no transfer for {WATCHDOG_CYCLES} cycles "
+                           f"with {len(self.scoreboard.expected)} reports outstanding "
+                           f"and issue {'waiting' if self.issue.busy else 'idle'}")
+
+    def _observe(self, cycle, taken):
         is_fire_net, is_tag_net, stall_net = self.observe
         is_fire = read(is_fire_net)
         stall = read(stall_net)
@@ -392,30 +429,6 @@ class Bench:
                     self.error(f"cycle {cycle}: IS fired with no operation in the issue queue")
                 self.occupancy = max(self.occupancy, 0)
                 self.latency.sample(cycle, is_fire, is_tag, wb_fire, wb_tags, stall)
-
-        # Memory port
-        if self.reset_low:
-            valid = read(self.l1.request_valid)
-            if self.checking_outputs and valid != 0:
-                self.error(f"cycle {cycle}: mreq_valid is {valid} while rst_n is low")
-        else:
-            request = self.l1.sample(cycle, lambda message: self.error(f"cycle {cycle}: {message}"))
-            if request is not None:
-                progress = True
-                if request.write:
-                    self._check_store(cycle, request)
-
-        # Watchdog
-        waiting = self.issue.busy or bool(self.scoreboard.expected) or self.trap.outstanding
-        if progress or not waiting or self.reset_low:
-            self.idle_cycles = 0
-        else:
-            self.idle_cycles += 1
-            if self.idle_cycles == WATCHDOG_CYCLES and not self.hung:
-                self.hung = True
-                self.error(f"cycle {cycle}: watchdog, no transfer for {WATCHDOG_CYCLES} cycles "
-                           f"with {len(self.scoreboard.expected)} reports outstanding "
-                           f"and issue {'waiting' if self.issue.busy else 'idle'}")
 
     def _check_store(self, cycle, request):
         """Stores leave in program order, each one a committed store of the
@@ -470,7 +483,8 @@ class Bench:
                            f"is outstanding (seen from cycle {live.outstanding_from})")
             else:
                 live.clear_until = cycle
-        elif started and self.occupancy < 2 and live.outstanding_from is None:
+        elif started and self.observe is not None and self.occupancy < 2 \
+                and live.outstanding_from is None:
             self._trap_seen(live, cycle)
 
         # Retire port
