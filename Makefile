@@ -26,6 +26,7 @@ CHECK         := $(PYTHON) dv/check_results.py
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/equiv.mk
 
 # ----------------------------------------------------------------------------
 # Helpers
@@ -40,7 +41,7 @@ run_and_check = $(MAKE) --no-print-directory -k $(PARALLEL) $(1) || status=1; \
                 $(CHECK) $(1) || status=1
 
 .PHONY: all lint lint-top lint-chk test test-model test-unit test-units \
-        test-top elab mutants formal format clean FORCE
+        test-top gls elab mutants formal format clean FORCE
 
 all: lint test elab
 
@@ -159,6 +160,38 @@ $(BUILD)/top_random_state/%/results.xml: FORCE
 test-top:
 	@$(if $(TOP_TESTS),,echo "no top-level test module (dv/tb/test_*.py) found"; exit 1)
 	@status=0; $(call run_and_check,$(TOP_RESULTS)); exit $$status
+
+# ----------------------------------------------------------------------------
+# Gate-level simulation
+# ----------------------------------------------------------------------------
+# The synthesized top runs the start from X and one random stream that mixes
+# pipeline, multiply, divide and memory operations. Known failures are not
+# waived here.
+GLS_NETLIST    ?= $(BUILD)/synth/$(TOP)/$(TOP).v
+GLS_RANDOM_OPS ?= 400
+GLS_TIMEOUT    ?= 7200
+GLS_TESTS      := test_top_xstart test_top_random
+GLS_RESULTS    := $(foreach test,$(GLS_TESTS),$(BUILD)/gls/$(test)/results.xml)
+GLS_FILTER_test_top_random := test_random_mixed
+
+$(BUILD)/synth/$(TOP)/$(TOP).v:
+	$(MAKE) --no-print-directory synth
+
+$(BUILD)/gls/%/results.xml: SIM_TIMEOUT = $(GLS_TIMEOUT)
+$(BUILD)/gls/%/results.xml: $(GLS_NETLIST) FORCE
+	@rm -f $@ $(@D)/exit_status
+	@$(call need_tools,$(SIM_TOOL))
+	@$(if $(filter %.v,$(GLS_CELLS)),,echo "no cell models in $(GLS_CELL_DIR)"; exit 1)
+	RDQ_NETLIST=1 RDQ_RANDOM_OPS=$(GLS_RANDOM_OPS) \
+	    $(if $(GLS_FILTER_$*),COCOTB_TEST_FILTER=$(GLS_FILTER_$*)) \
+	    $(SIM_RUN) $(@D) $(TOP) $* dv/tb \
+	    $(GLS_SIM_FLAGS) $(GLS_CELLS) $(abspath $(GLS_NETLIST))
+
+gls:
+	@status=0; \
+	$(MAKE) --no-print-directory -k $(PARALLEL) $(GLS_RESULTS) || status=1; \
+	$(CHECK) --known /dev/null $(GLS_RESULTS) || status=1; \
+	exit $$status
 
 include dv/coverage.mk
 include dv/formal/formal.mk
