@@ -5,12 +5,19 @@
 # ----------------------------------------------------------------------------
 # Settings
 # ----------------------------------------------------------------------------
-# In the three paths below % stands for the unit. Hints are the inner stages
-# of the synthesis that fed the router; without them the check runs unguided.
-PNR_UNITS     ?= rdq_iss rdq_rf rdq_unp rdq_aln rdq_add rdq_rnd rdq_pak rdq_bmul rdq_dmul rdq_div
+# One check per layout run. rdq_iss is laid out as its submodules, so
+# UNIT=rdq_iss checks each of them against the issue unit's list.
+EQ_ISS_PARTS  := rdq_iss_cb rdq_iss_rq rdq_iss_ctl rdq_iss_sb rdq_iss_iq \
+                 rdq_iss_slot rdq_iss_div rdq_iss_dec rdq_iss_cr
+EQ_ALL_RUNS   := $(EQ_ISS_PARTS) rdq_rf rdq_unp rdq_aln rdq_add rdq_rnd rdq_pak \
+                 rdq_bmul rdq_dmul rdq_div
+EQ_RUNS        = $(if $(UNIT),$(if $(filter rdq_iss,$(UNIT)),$(EQ_ISS_PARTS),$(UNIT)),$(EQ_ALL_RUNS))
+
+# In the paths below % stands for the run. The hints are the inner stages of
+# the synthesis that fed the router; without them the check runs unguided.
 PNR_DIR       ?= $(or $(BUILD),build)/pnr
-PNR_NETLIST   ?= $(PNR_DIR)/%/6_final.v
-PNR_HINTS     ?= $(PNR_DIR)/%/stages
+PNR_NETLIST   ?= $(PNR_DIR)/%/%_route.v
+PNR_HINTS     ?= $(PNR_DIR)/%/synth/stages
 EQ_LIST       ?= rtl/%.f
 
 EQ_TOOL       := eqcheck
@@ -22,10 +29,10 @@ EQ_WALL_S     ?= 1800
 EQ_THREADS    ?= 2
 EQ_JOBS       ?= 2
 
-EQ_UNITS       = $(or $(UNIT),$(PNR_UNITS))
-EQ_RESULTS     = $(foreach unit,$(EQ_UNITS),$(EQ_DIR)/$(unit)/result.txt)
+EQ_RESULTS     = $(foreach run,$(EQ_RUNS),$(EQ_DIR)/$(run)/result.txt)
 
 eq_path        = $(subst %,$(2),$(1))
+eq_list        = $(call eq_path,$(EQ_LIST),$(if $(filter $(EQ_ISS_PARTS),$(1)),rdq_iss,$(1)))
 eq_hints       = $(if $(wildcard $(call eq_path,$(PNR_HINTS),$(1))/hints.lec),$(call eq_path,$(PNR_HINTS),$(1)),-)
 
 # ----------------------------------------------------------------------------
@@ -36,23 +43,23 @@ eq_hints       = $(if $(wildcard $(call eq_path,$(PNR_HINTS),$(1))/hints.lec),$(
 $(EQ_DIR)/%/result.txt: FORCE
 	@rm -rf $(@D)
 	@EQ_WALL_S=$(EQ_WALL_S) EQ_THREADS=$(EQ_THREADS) EQ_CLOCKS="$(EQ_CLOCKS)" bash $(EQ_SCRIPT) $* \
-	    $(call eq_path,$(PNR_NETLIST),$*) $(call eq_path,$(EQ_LIST),$*) $(EQ_DIR)/$* \
+	    $(call eq_path,$(PNR_NETLIST),$*) $(call eq_list,$*) $(EQ_DIR)/$* \
 	    $(call eq_hints,$*) $(EQ_LIBS)
 
-# Every unit runs, then the summary lists one line each. A unit without a
-# result line counts as not proved.
+# Every run is checked, then the summary lists one line each. A run without
+# a result line counts as not proved.
 pnr-equiv:
-	@$(if $(EQ_UNITS),,echo "no unit to check"; exit 1)
+	@$(if $(EQ_RUNS),,echo "no unit to check"; exit 1)
 	@mkdir -p $(EQ_DIR)
 	@status=0; \
 	$(MAKE) --no-print-directory -k -j$(EQ_JOBS) $(EQ_RESULTS) >$(EQ_DIR)/make.log 2>&1 || status=1; \
 	proved=0; \
-	echo "Equivalence of $(call eq_path,$(PNR_NETLIST),<unit>) to $(call eq_path,$(EQ_LIST),<unit>)"; \
-	for unit in $(EQ_UNITS); do \
+	echo "Equivalence of $(call eq_path,$(PNR_NETLIST),<run>) to $(call eq_path,$(EQ_LIST),<run>)"; \
+	for unit in $(EQ_RUNS); do \
 	    result=$(EQ_DIR)/$$unit/result.txt; \
 	    if [ -s $$result ]; then cat $$result; else \
-	        printf '%-10s %-16s %s\n' $$unit "not run" "no result line"; status=1; continue; fi; \
+	        printf '%-14s %-16s %s\n' $$unit "not run" "no result line"; status=1; continue; fi; \
 	    if grep -q -E "^$$unit +proved " $$result; then proved=$$((proved + 1)); else status=1; fi; \
 	done; \
-	echo "EQUIVALENCE $$proved proved of $(words $(EQ_UNITS))"; \
+	echo "EQUIVALENCE $$proved proved of $(words $(EQ_RUNS))"; \
 	exit $$status

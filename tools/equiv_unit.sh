@@ -18,13 +18,12 @@ libs=("$@")
 wall=${EQ_WALL_S:-1800}
 clock_names=${EQ_CLOCKS:-clk}
 threads=${EQ_THREADS:-2}
-root=$(pwd)
 
 # The result line goes to result.txt and to the terminal. Every verdict but
 # proved fails the unit.
 finish() {
     local verdict=$1 detail=$2
-    printf '%-10s %-16s %s\n' "$unit" "$verdict" "$detail" | tee "$work/result.txt"
+    printf '%-14s %-16s %s\n' "$unit" "$verdict" "$detail" | tee "$work/result.txt"
     [[ $verdict == proved ]]
 }
 
