@@ -223,15 +223,26 @@ elab:
 # Mutants
 # ----------------------------------------------------------------------------
 # Units whose own tests pass run their rows of dv/mutants/mutants.tsv, each
-# applied to a copy of the tree.
-MUTANT_UNITS  ?= iss rf unp aln add rnd pak bmul dmul ddiv bdiv
-MUTANT_TABLE  := dv/mutants/mutants.tsv
+# applied to a copy of the tree. Every row is a job of its own, and the
+# summary fails on any row without a kill or a waiver.
+MUTANT_UNITS    ?= iss rf unp aln add rnd pak bmul dmul ddiv bdiv
+MUTANT_TABLE    := dv/mutants/mutants.tsv
+MUTANT_DIR      := $(BUILD)/mutants
+MUTANT_RUN       = $(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --work $(CURDIR)/$(MUTANT_DIR)
+MUTANT_VERDICTS  = $(foreach id,$(shell $(MUTANT_RUN) list --units $(MUTANT_UNITS)),\
+                   $(MUTANT_DIR)/$(id).verdict)
+
+$(MUTANT_DIR)/%.verdict: FORCE
+	$(MUTANT_RUN) run $*
 
 mutants:
 	@$(call need_tools,slang)
 	@$(call need_file,$(MUTANT_TABLE))
-	$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --units $(MUTANT_UNITS) \
-	    --work $(CURDIR)/$(BUILD)/mutants --jobs $(JOBS)
+	@$(MUTANT_RUN) list --units $(MUTANT_UNITS) >/dev/null
+	@status=0; \
+	$(MAKE) --no-print-directory -k $(PARALLEL) $(MUTANT_VERDICTS) || status=1; \
+	$(MUTANT_RUN) summary --units $(MUTANT_UNITS) || status=1; \
+	exit $$status
 
 # ----------------------------------------------------------------------------
 # Housekeeping

@@ -4,11 +4,10 @@
 # ============================================================================
 
 import argparse
-import re
+import os
 import shutil
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -130,9 +129,11 @@ def run_one(row, work, python, timeout):
         kind, name = row["test"].split("/", 1)
         results = f"build/{kind}/{name.split('/')[-1]}/results.xml" if kind == "top" else \
             f"build/units/{name}/results.xml"
+        # One failed test kills the mutant, so the module stops there.
         make = ["make", "--no-print-directory", "BUILD=build", f"PYTHON={python}",
                 f"SIM_TIMEOUT={timeout}", results]
-        subprocess.run(make, cwd=tree, stdout=log, stderr=subprocess.STDOUT)
+        environment = dict(os.environ, COCOTB_MAX_FAILURES="1")
+        subprocess.run(make, cwd=tree, stdout=log, stderr=subprocess.STDOUT, env=environment)
         status_file = tree / Path(results).parent / "exit_status"
         status = status_file.read_text().strip() if status_file.exists() else ""
         if status in TIMEOUT_CODES:
@@ -140,42 +141,60 @@ def run_one(row, work, python, timeout):
         check = subprocess.run([python, "dv/check_results.py", results], cwd=tree,
                                capture_output=True, text=True)
         log.write(check.stdout + check.stderr)
-        verdict = check.stdout.strip().splitlines()[-1] if check.stdout.strip() else ""
+        lines = check.stdout.strip().splitlines()
+        verdict = lines[-1] if lines else ""
+        failures = [line.split()[1] for line in lines if line.startswith("FAIL ")]
     shutil.rmtree(tree)
     if check.returncode != 0:
-        return "killed", verdict
+        # The tests after the first failure are recorded as failed without
+        # running, so only the first one is named.
+        return "killed", f"{failures[0]} failed, the module stopped there" if failures else verdict
     return "survived", verdict
 
 
 # ----------------------------------------------------------------------------
-# Main
+# Commands
 # ----------------------------------------------------------------------------
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--units", nargs="+", required=True)
-    parser.add_argument("--table", type=Path, default=TABLE)
-    parser.add_argument("--work", type=Path, default=ROOT / "build" / "mutants")
-    parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=int, default=300)
-    parser.add_argument("--python", default=sys.executable)
-    args = parser.parse_args()
-
+# make runs each row as a job of its own and reads the verdicts afterwards,
+# so the rows share the job slots of the whole build.
+def selected_rows(args):
     table = read_table(args.table)
     rows = [row for row in table if row["unit"] in args.units]
     missing = sorted(set(args.units) - {row["unit"] for row in table})
     if missing:
-        print(f"no mutant drawn for: {' '.join(missing)}")
-        return 1
-    waivers = read_waivers()
+        sys.exit(f"no mutant drawn for: {' '.join(missing)}")
+    return rows
+
+
+def list_rows(args):
+    for row in selected_rows(args):
+        print(row["id"])
+    return 0
+
+
+def run_row(args):
+    rows = [row for row in read_table(args.table) if row["id"] == args.id]
+    if len(rows) != 1:
+        sys.exit(f"{args.table} has {len(rows)} rows named {args.id}")
     args.work.mkdir(parents=True, exist_ok=True)
+    verdict_file = args.work / f"{args.id}.verdict"
+    verdict_file.unlink(missing_ok=True)
+    verdict, detail = run_one(rows[0], args.work, args.python, args.timeout)
+    verdict_file.write_text(f"{verdict}\t{detail}\n")
+    return 0
 
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = list(pool.map(lambda row: run_one(row, args.work, args.python,
-                                                     args.timeout), rows))
 
+def summary(args):
+    rows = selected_rows(args)
+    waivers = read_waivers()
     counts = {}
     failed = False
-    for row, (verdict, detail) in zip(rows, verdicts):
+    for row in rows:
+        verdict_file = args.work / f"{row['id']}.verdict"
+        if verdict_file.exists():
+            verdict, detail = verdict_file.read_text().rstrip("\n").split("\t", 1)
+        else:
+            verdict, detail = "not run", f"no verdict in {verdict_file}"
         if verdict == "survived" and row["id"] in waivers:
             verdict, detail = "waived", waivers[row["id"]]
         counts[verdict] = counts.get(verdict, 0) + 1
@@ -183,9 +202,34 @@ def main():
         print(f"{row['id']}  {row['unit']:5} {row['kind']:8} {verdict:15} "
               f"{row['file']}:{row['line']}  {row['test']}  {detail}")
 
-    summary = ", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items()))
-    print(f"MUTANTS {counts.get('killed', 0)} killed of {len(rows)} ({summary})")
+    text = ", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items()))
+    print(f"MUTANTS {counts.get('killed', 0)} killed of {len(rows)} ({text})")
     return 1 if failed else 0
+
+
+# ----------------------------------------------------------------------------
+# Main
+# ----------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", type=Path, default=TABLE)
+    parser.add_argument("--work", type=Path, default=ROOT / "build" / "mutants")
+    commands = parser.add_subparsers(dest="command", required=True)
+
+    list_command = commands.add_parser("list", help="ids of the rows of the units")
+    list_command.add_argument("--units", nargs="+", required=True)
+
+    run_command = commands.add_parser("run", help="apply one row and write its verdict")
+    run_command.add_argument("id")
+    run_command.add_argument("--timeout", type=int, default=300)
+    run_command.add_argument("--python", default=sys.executable)
+
+    summary_command = commands.add_parser("summary", help="table of the verdicts")
+    summary_command.add_argument("--units", nargs="+", required=True)
+
+    args = parser.parse_args()
+    command = {"list": list_rows, "run": run_row, "summary": summary}[args.command]
+    return command(args)
 
 
 if __name__ == "__main__":
