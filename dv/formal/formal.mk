@@ -8,28 +8,35 @@ FORMAL_TIMEOUT ?= 900
 FORMAL_TOOLS   := sby yosys yosys-smtbmc yices-smt2 bitwuzla
 FORMAL_RUNS    := $(patsubst dv/formal/%.sby,%,$(wildcard dv/formal/*.sby))
 
+FORMAL_RESULTS := $(foreach run,$(FORMAL_RUNS),$(FORMAL_DIR)/$(run).result)
+
 .PHONY: formal
 
 # ----------------------------------------------------------------------------
 # Proofs
 # ----------------------------------------------------------------------------
-# Each run starts from an empty folder, so an old result is never read. Only
-# the status PASS counts. FAIL, UNKNOWN, TIMEOUT, ERROR and a missing status
-# all fail the target.
+# Each run starts from an empty folder, so an old result is never read, and
+# the runs are jobs of their own. Only the status PASS counts. FAIL, UNKNOWN,
+# TIMEOUT, ERROR and a missing status all fail the target.
+$(FORMAL_DIR)/%.result: FORCE
+	@rm -rf $(FORMAL_DIR)/$* $(FORMAL_DIR)/$*.log $@
+	@mkdir -p $(FORMAL_DIR)
+	@echo "sby -f -d $(FORMAL_DIR)/$* dv/formal/$*.sby"
+	@timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$* dv/formal/$*.sby \
+	    > $(FORMAL_DIR)/$*.log 2>&1 || true
+	@cut -d' ' -f1 $(FORMAL_DIR)/$*/status > $@ 2>/dev/null || true
+
 formal:
 	@for tool in $(FORMAL_TOOLS); do command -v $$tool >/dev/null || \
 	    { echo "$$tool is not installed, so the proofs cannot run"; exit 1; }; done
 	@$(if $(FORMAL_RUNS),,echo "no proof (dv/formal/*.sby) found"; exit 1)
-	@mkdir -p $(FORMAL_DIR)
 	@status=0; \
+	$(MAKE) --no-print-directory -k $(if $(filter -j%,$(MAKEFLAGS)),,-j$(or $(JOBS),2)) \
+	    $(FORMAL_RESULTS) || status=1; \
 	for run in $(FORMAL_RUNS); do \
-	    rm -rf $(FORMAL_DIR)/$$run $(FORMAL_DIR)/$$run.log; \
-	    echo "sby -f -d $(FORMAL_DIR)/$$run dv/formal/$$run.sby"; \
-	    timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$$run dv/formal/$$run.sby \
-	        > $(FORMAL_DIR)/$$run.log 2>&1 || true; \
-	    result=$$(cut -d' ' -f1 $(FORMAL_DIR)/$$run/status 2>/dev/null || true); \
+	    result=$$(cat $(FORMAL_DIR)/$$run.result 2>/dev/null || true); \
 	    if [ "$$result" != PASS ]; then \
-	        tail -n 20 $(FORMAL_DIR)/$$run.log; status=1; \
+	        tail -n 20 $(FORMAL_DIR)/$$run.log 2>/dev/null; status=1; \
 	    fi; \
 	    echo "formal $$run: $${result:-no status}"; \
 	done; \
