@@ -24,6 +24,19 @@ TEST_TIMEOUT  ?= 900
 
 CHECK         := $(PYTHON) dv/check_results.py
 
+# Long runs first
+# Test modules named here start ahead of the others, longest first, so that
+# the runs that end a parallel build are short ones. The list only orders
+# the runs: a module missing from it still runs, after those named.
+LONG_RUNS     := test_pipe test_dmul test_top_div test_top_arith test_rnd \
+                 test_top_ordering test_top_corner test_top_edges test_ddiv \
+                 test_top_mul test_top_early_ack test_bdiv test_top_review \
+                 test_top_trap test_top_random test_rf_random test_unp \
+                 test_top_ops test_top_mem test_top_perf test_top_reset \
+                 test_bmul_fma test_pak
+long_first     = $(foreach run,$(LONG_RUNS),$(filter %/$(run)/results.xml,$(1))) \
+                 $(filter-out $(foreach run,$(LONG_RUNS),%/$(run)/results.xml),$(1))
+
 include tools/tools.mk
 include tools/synth.mk
 include tools/equiv.mk
@@ -127,7 +140,7 @@ test-unit:
 test-units:
 	@$(if $(UNIT_ERRORS),echo "$(UNIT_ERRORS)"; exit 1)
 	@$(if $(UNITS),,echo "no unit testbench found in dv/units"; exit 1)
-	@status=0; $(call run_and_check,$(UNIT_RESULTS)); exit $$status
+	@status=0; $(call run_and_check,$(call long_first,$(UNIT_RESULTS))); exit $$status
 
 # ----------------------------------------------------------------------------
 # Top-level tests
@@ -159,7 +172,7 @@ $(BUILD)/top_random_state/%/results.xml: FORCE
 
 test-top:
 	@$(if $(TOP_TESTS),,echo "no top-level test module (dv/tb/test_*.py) found"; exit 1)
-	@status=0; $(call run_and_check,$(TOP_RESULTS)); exit $$status
+	@status=0; $(call run_and_check,$(call long_first,$(TOP_RESULTS))); exit $$status
 
 # ----------------------------------------------------------------------------
 # Gate-level simulation
@@ -206,7 +219,7 @@ test:
 	$(if $(UNITS),,echo "no unit testbench found in dv/units";) \
 	$(if $(UNIT_ERRORS),echo "$(UNIT_ERRORS)"; status=1;) \
 	$(if $(TOP_TESTS),,echo "no top-level test module (dv/tb/test_*.py) found"; status=1;) \
-	$(call run_and_check,$(MODEL_RESULTS) $(UNIT_RESULTS) $(TOP_RESULTS)); \
+	$(call run_and_check,$(call long_first,$(MODEL_RESULTS) $(UNIT_RESULTS) $(TOP_RESULTS))); \
 	exit $$status
 
 # ----------------------------------------------------------------------------
@@ -229,7 +242,7 @@ MUTANT_UNITS    ?= iss rf unp aln add rnd pak bmul dmul ddiv bdiv
 MUTANT_TABLE    := dv/mutants/mutants.tsv
 MUTANT_DIR      := $(BUILD)/mutants
 MUTANT_RUN       = $(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --work $(CURDIR)/$(MUTANT_DIR)
-MUTANT_VERDICTS  = $(foreach id,$(shell $(MUTANT_RUN) list --units $(MUTANT_UNITS)),\
+MUTANT_VERDICTS  = $(foreach id,$(shell $(MUTANT_RUN) list --units $(MUTANT_UNITS) --first $(LONG_RUNS)),\
                    $(MUTANT_DIR)/$(id).verdict)
 
 $(MUTANT_DIR)/%.verdict: FORCE
@@ -238,7 +251,7 @@ $(MUTANT_DIR)/%.verdict: FORCE
 mutants:
 	@$(call need_tools,slang)
 	@$(call need_file,$(MUTANT_TABLE))
-	@$(MUTANT_RUN) list --units $(MUTANT_UNITS) >/dev/null
+	@$(MUTANT_RUN) list --units $(MUTANT_UNITS) --first $(LONG_RUNS) >/dev/null
 	@status=0; \
 	$(MAKE) --no-print-directory -k $(PARALLEL) $(MUTANT_VERDICTS) || status=1; \
 	$(MUTANT_RUN) summary --units $(MUTANT_UNITS) || status=1; \

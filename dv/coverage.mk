@@ -79,6 +79,11 @@ $(foreach unit,$(UNITS),$(eval $(call cov_unit_rules,$(unit))))
 COV_UNIT_RESULTS := $(foreach unit,$(UNITS),$(cov_$(unit)_results))
 COV_RESULTS      := $(COV_TOP_RESULTS) $(COV_UNIT_RESULTS)
 
+# The top-level build, the longest, starts first, and the runs follow longest
+# first where the including Makefile gives an order.
+COV_ORDER         = $(COV_BUILD)/top/obj/build.done \
+                    $(if $(value long_first),$(call long_first,$(COV_RESULTS)),$(COV_RESULTS))
+
 # ----------------------------------------------------------------------------
 # Coverage target
 # ----------------------------------------------------------------------------
@@ -91,7 +96,7 @@ coverage:
 	@$(call need_tools,verilator verilator_coverage)
 	@$(if $(COV_TOP_TESTS),,echo "no top-level test module (dv/tb/test_*.py) found"; exit 1)
 	@start=$$(date +%s); status=0; \
-	$(MAKE) -f $(COV_MAKEFILE) --no-print-directory -k $(COV_PARALLEL) $(COV_RESULTS) \
+	$(MAKE) -f $(COV_MAKEFILE) --no-print-directory -k $(COV_PARALLEL) $(COV_ORDER) \
 	    || status=1; \
 	$(COV_CHECK) $(COV_RESULTS) || status=1; \
 	rm -rf $(COV_REPORT); mkdir -p $(COV_REPORT); \

@@ -167,7 +167,11 @@ def selected_rows(args):
 
 
 def list_rows(args):
-    for row in selected_rows(args):
+    """Rows whose test module is named in --first come ahead, in its order."""
+    rank = {name: index for index, name in enumerate(args.first)}
+    rows = selected_rows(args)
+    rows.sort(key=lambda row: rank.get(row["test"].split("/")[-1], len(rank)))
+    for row in rows:
         print(row["id"])
     return 0
 
@@ -218,6 +222,7 @@ def main():
 
     list_command = commands.add_parser("list", help="ids of the rows of the units")
     list_command.add_argument("--units", nargs="+", required=True)
+    list_command.add_argument("--first", nargs="*", default=[])
 
     run_command = commands.add_parser("run", help="apply one row and write its verdict")
     run_command.add_argument("id")
