@@ -14,10 +14,14 @@ EQ_ALL_RUNS   := $(EQ_ISS_PARTS) rdq_rf rdq_unp rdq_aln rdq_add rdq_rnd rdq_pak 
 EQ_RUNS        = $(if $(UNIT),$(if $(filter rdq_iss,$(UNIT)),$(EQ_ISS_PARTS),$(UNIT)),$(EQ_ALL_RUNS))
 
 # In the paths below % stands for the run. The hints are the inner stages of
-# the synthesis that fed the router; without them the check runs unguided.
+# the synthesis that fed the router, else those of synth-unit run with
+# SYNTH_STAGES=1 on the same RTL. eqcheck believes nothing in them, so hints
+# of another run only guide the search. Without either the check runs
+# unguided, and a large unit may end undecided.
 PNR_DIR       ?= $(or $(BUILD),build)/pnr
 PNR_NETLIST   ?= $(PNR_DIR)/%/%_route.v
 PNR_HINTS     ?= $(PNR_DIR)/%/synth/stages
+EQ_OWN_HINTS  ?= $(SYNTH_DIR)/%/stages
 EQ_LIST       ?= rtl/%.f
 
 EQ_TOOL       := eqcheck
@@ -33,7 +37,9 @@ EQ_RESULTS     = $(foreach run,$(EQ_RUNS),$(EQ_DIR)/$(run)/result.txt)
 
 eq_path        = $(subst %,$(2),$(1))
 eq_list        = $(call eq_path,$(EQ_LIST),$(if $(filter $(EQ_ISS_PARTS),$(1)),rdq_iss,$(1)))
-eq_hints       = $(if $(wildcard $(call eq_path,$(PNR_HINTS),$(1))/hints.lec),$(call eq_path,$(PNR_HINTS),$(1)),-)
+eq_hints       = $(or $(firstword $(patsubst %/hints.lec,%,$(wildcard \
+                 $(call eq_path,$(PNR_HINTS),$(1))/hints.lec \
+                 $(call eq_path,$(EQ_OWN_HINTS),$(1))/hints.lec))),-)
 
 # ----------------------------------------------------------------------------
 # Targets

@@ -129,7 +129,7 @@ seconds=$(( $(date +%s) - start ))
 verdict_line=$(grep -o 'Verdict: .*' "$work/run.log" | tail -n 1 | cut -c10-130)
 
 case $status in
-    0)       finish proved "${seconds} s, golden_x $golden_x${hint_word:+, hints}" ;;
+    0)       finish proved "${seconds} s, golden_x $golden_x${hint_word:+, hints from $hints}" ;;
     1)       finish "not equivalent" "${seconds} s, see $work/eqcheck.log" ;;
     2)       finish undecided "${seconds} s, $verdict_line" ;;
     124|137) finish "time-out" "${seconds} s, wall-clock limit" ;;
