@@ -276,12 +276,13 @@ elab:
 MUTANT_UNITS    ?= iss rf unp aln add rnd pak bmul dmul ddiv bdiv
 MUTANT_TABLE    := dv/mutants/mutants.tsv
 MUTANT_DIR      := $(BUILD)/mutants
+MUTANT_TIMEOUT  ?= 1500
 MUTANT_RUN       = $(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --work $(CURDIR)/$(MUTANT_DIR)
 MUTANT_VERDICTS  = $(foreach id,$(shell $(MUTANT_RUN) list --units $(MUTANT_UNITS) --first $(LONG_RUNS)),\
                    $(MUTANT_DIR)/$(id).verdict)
 
 $(MUTANT_DIR)/%.verdict: FORCE
-	$(MUTANT_RUN) run $*
+	$(MUTANT_RUN) run --timeout $(MUTANT_TIMEOUT) $*
 
 mutants:
 	@$(call need_tools,slang)

@@ -223,8 +223,12 @@ module rdq_iss_rq (
     end
   end
 
-  always @(posedge clk) begin
-    if (rq_pop) begin
+  // Reset so that retire_trap and retire_cause are known before the first
+  // report, although retire_valid is low then.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_out_q <= {RQ_W{1'b0}};
+    end else if (rq_pop) begin
       rq_out_q <= rq_head;
     end
   end
