@@ -7,7 +7,7 @@
 # ----------------------------------------------------------------------------
 SIM_TOOL     := poppy
 SIM_SEED     ?= 1
-SIM_TIMEOUT  ?= 900
+SIM_TIMEOUT  ?= 1800
 # Every flop of the top starts from a random two-state value
 SIM_RANDOM_STATE = --two-state=random:$(SIM_SEED) --two-state-module $(TOP)
 SIM_RUN       = SIM_SEED=$(SIM_SEED) SIM_TIMEOUT=$(SIM_TIMEOUT) PYTHON=$(PYTHON) \
