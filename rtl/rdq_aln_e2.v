@@ -131,22 +131,67 @@ module rdq_aln_e2 (
   wire aln_dec_e2 = (iss_format_e2 != RDQ_FMT_B64) & (iss_format_e2 != RDQ_FMT_B128);
   wire aln_sub_op_e2 = (iss_opcode_e2 == RDQ_OP_SUB);
 
+  // Target sums take the bias together with the window low, the SCALEB
+  // floor or the narrowing floor as one constant.
+  localparam integer ALN_D64_LOW_BIAS = RDQ_D64_BIAS + ALN_DEC_LOW;
+  localparam integer ALN_D128_LOW_BIAS = RDQ_D128_BIAS + ALN_DEC_LOW;
+  localparam integer ALN_B128_LOW_BIAS = RDQ_B128_BIAS + ALN_DEC_LOW;
+  localparam integer ALN_D64_FLOOR_BIAS = RDQ_D64_BIAS + ALN_D64_FLOOR;
+  localparam integer ALN_D128_FLOOR_BIAS = RDQ_D128_BIAS + ALN_D128_FLOOR;
+  localparam integer ALN_B128_FLOOR_BIAS = RDQ_B128_BIAS + ALN_D64_FLOOR;
+  localparam integer ALN_D64_NFLOOR_BIAS = RDQ_D64_BIAS + ALN_D32_FLOOR;
+  localparam integer ALN_D128_NFLOOR_BIAS = RDQ_D128_BIAS + ALN_D64_FLOOR;
+  localparam integer ALN_B128_NFLOOR_BIAS = RDQ_B128_BIAS + ALN_D64_FLOOR;
+  localparam integer ALN_D64_FLOOR_HIGH = ALN_D64_FLOOR_BIAS - ALN_D64_SCALE;
+  localparam integer ALN_D128_FLOOR_HIGH = ALN_D128_FLOOR_BIAS - ALN_D128_SCALE;
+  localparam integer ALN_B128_FLOOR_HIGH = ALN_B128_FLOOR_BIAS - ALN_D64_SCALE;
+  localparam integer ALN_D64_FLOOR_LOW = ALN_D64_FLOOR_BIAS + ALN_D64_SCALE;
+  localparam integer ALN_D128_FLOOR_LOW = ALN_D128_FLOOR_BIAS + ALN_D128_SCALE;
+  localparam integer ALN_B128_FLOOR_LOW = ALN_B128_FLOOR_BIAS + ALN_D64_SCALE;
+  localparam integer ALN_D64_NCUT_BIAS = ALN_D64_NFLOOR_BIAS - (RDQ_DIG16 - RDQ_DIG7);
+  localparam integer ALN_D128_NCUT_BIAS = ALN_D128_NFLOOR_BIAS - (RDQ_DIG34 - RDQ_DIG16);
+  localparam integer ALN_B128_NCUT_BIAS = ALN_B128_NFLOOR_BIAS - (RDQ_DIG34 - RDQ_DIG16);
+
   reg [RDQ_EXP_W-1:0] aln_bias_e2;
   reg [RDQ_EXP_W-1:0] aln_off_e2;
+  reg [RDQ_EXP_W-1:0] aln_low_bias_e2;
+  reg [RDQ_EXP_W-1:0] aln_floor_bias_e2;
+  reg [RDQ_EXP_W-1:0] aln_floor_high_e2;
+  reg [RDQ_EXP_W-1:0] aln_floor_low_e2;
+  reg [RDQ_EXP_W-1:0] aln_nfloor_bias_e2;
+  reg [RDQ_EXP_W-1:0] aln_ncut_bias_e2;
 
   always @* begin
     case (iss_format_e2)
       RDQ_FMT_D64: begin
-        aln_bias_e2 = RDQ_D64_BIAS[RDQ_EXP_W-1:0];
-        aln_off_e2  = ALN_OFF_D64[RDQ_EXP_W-1:0];
+        aln_bias_e2        = RDQ_D64_BIAS[RDQ_EXP_W-1:0];
+        aln_off_e2         = ALN_OFF_D64[RDQ_EXP_W-1:0];
+        aln_low_bias_e2    = ALN_D64_LOW_BIAS[RDQ_EXP_W-1:0];
+        aln_floor_bias_e2  = ALN_D64_FLOOR_BIAS[RDQ_EXP_W-1:0];
+        aln_floor_high_e2  = ALN_D64_FLOOR_HIGH[RDQ_EXP_W-1:0];
+        aln_floor_low_e2   = ALN_D64_FLOOR_LOW[RDQ_EXP_W-1:0];
+        aln_nfloor_bias_e2 = ALN_D64_NFLOOR_BIAS[RDQ_EXP_W-1:0];
+        aln_ncut_bias_e2   = ALN_D64_NCUT_BIAS[RDQ_EXP_W-1:0];
       end
       RDQ_FMT_D128: begin
-        aln_bias_e2 = RDQ_D128_BIAS[RDQ_EXP_W-1:0];
-        aln_off_e2  = ALN_OFF_D128[RDQ_EXP_W-1:0];
+        aln_bias_e2        = RDQ_D128_BIAS[RDQ_EXP_W-1:0];
+        aln_off_e2         = ALN_OFF_D128[RDQ_EXP_W-1:0];
+        aln_low_bias_e2    = ALN_D128_LOW_BIAS[RDQ_EXP_W-1:0];
+        aln_floor_bias_e2  = ALN_D128_FLOOR_BIAS[RDQ_EXP_W-1:0];
+        aln_floor_high_e2  = ALN_D128_FLOOR_HIGH[RDQ_EXP_W-1:0];
+        aln_floor_low_e2   = ALN_D128_FLOOR_LOW[RDQ_EXP_W-1:0];
+        aln_nfloor_bias_e2 = ALN_D128_NFLOOR_BIAS[RDQ_EXP_W-1:0];
+        aln_ncut_bias_e2   = ALN_D128_NCUT_BIAS[RDQ_EXP_W-1:0];
       end
       default: begin
-        aln_bias_e2 = RDQ_B128_BIAS[RDQ_EXP_W-1:0];
-        aln_off_e2  = ALN_OFF_B128[RDQ_EXP_W-1:0];
+        aln_bias_e2        = RDQ_B128_BIAS[RDQ_EXP_W-1:0];
+        aln_off_e2         = ALN_OFF_B128[RDQ_EXP_W-1:0];
+        aln_low_bias_e2    = ALN_B128_LOW_BIAS[RDQ_EXP_W-1:0];
+        aln_floor_bias_e2  = ALN_B128_FLOOR_BIAS[RDQ_EXP_W-1:0];
+        aln_floor_high_e2  = ALN_B128_FLOOR_HIGH[RDQ_EXP_W-1:0];
+        aln_floor_low_e2   = ALN_B128_FLOOR_LOW[RDQ_EXP_W-1:0];
+        aln_nfloor_bias_e2 = ALN_B128_NFLOOR_BIAS[RDQ_EXP_W-1:0];
+        aln_ncut_bias_e2   = ALN_B128_NCUT_BIAS[RDQ_EXP_W-1:0];
       end
     endcase
   end
@@ -169,36 +214,45 @@ module rdq_aln_e2 (
   wire [ALN_DIF_W-1:0] aln_over1_e2 = aln_diff10_e2 - aln_lzc1_e2;
 
   wire aln_swap_e2 = aln_diff01_e2[ALN_DIF_W-1];
-  wire [RDQ_EXP_W-1:0] aln_dist_e2 = aln_swap_e2 ? aln_diff10_e2[RDQ_EXP_W-1:0]
-                                                 : aln_diff01_e2[RDQ_EXP_W-1:0];
-  wire aln_fit_e2 = aln_swap_e2 ? aln_over1_e2[ALN_DIF_W-1] : aln_over0_e2[ALN_DIF_W-1];
-  wire [RDQ_EXP_W-1:0] aln_over_e2 = aln_swap_e2 ? aln_over1_e2[RDQ_EXP_W-1:0]
-                                                 : aln_over0_e2[RDQ_EXP_W-1:0];
-  wire [ALN_DSH_W-1:0] aln_lzcx_e2 = aln_swap_e2 ? op1_lzc_e2[ALN_DSH_W-1:0]
-                                                 : op0_lzc_e2[ALN_DSH_W-1:0];
-  wire aln_xzero_e2 = aln_swap_e2 ? (op1_class_e2 == RDQ_CL_ZERO) : (op0_class_e2 == RDQ_CL_ZERO);
 
   // A zero X, or one with room for the whole difference, takes all of it.
-  wire aln_keep_y_e2 = aln_xzero_e2 | aln_fit_e2;
+  wire aln_fit0_e2 = aln_over0_e2[ALN_DIF_W-1];
+  wire aln_fit1_e2 = aln_over1_e2[ALN_DIF_W-1];
+  wire aln_keep0_e2 = (op0_class_e2 == RDQ_CL_ZERO) | aln_fit0_e2;
+  wire aln_keep1_e2 = (op1_class_e2 == RDQ_CL_ZERO) | aln_fit1_e2;
 
   // ---------------------------------------------------------------------------
   // Shift amounts
   // ---------------------------------------------------------------------------
-  wire [ALN_DSH_W-1:0] aln_xsh_e2 = ~aln_dec_e2 ? {ALN_DSH_W{1'b0}}
-                                  : aln_fit_e2 ? aln_dist_e2[ALN_DSH_W-1:0]
-                                  : aln_lzcx_e2;
+  // Both swap outcomes are worked out in full, and the swap picks last, so
+  // that it does not wait in front of the second subtraction.
+  wire [ALN_DSH_W-1:0] aln_xsh0_e2 = ~aln_dec_e2 ? {ALN_DSH_W{1'b0}}
+                                   : aln_fit0_e2 ? aln_diff01_e2[ALN_DSH_W-1:0]
+                                   : op0_lzc_e2[ALN_DSH_W-1:0];
+  wire [ALN_DSH_W-1:0] aln_xsh1_e2 = ~aln_dec_e2 ? {ALN_DSH_W{1'b0}}
+                                   : aln_fit1_e2 ? aln_diff10_e2[ALN_DSH_W-1:0]
+                                   : op1_lzc_e2[ALN_DSH_W-1:0];
 
-  wire [RDQ_EXP_W-1:0] aln_rfull_e2 = ~aln_dec_e2 ? aln_dist_e2
-                                    : aln_keep_y_e2 ? {RDQ_EXP_W{1'b0}}
-                                    : aln_over_e2;
-
-  wire [ALN_RSH_W-1:0] aln_rsh_e2 = (|aln_rfull_e2[RDQ_EXP_W-1:ALN_RSH_W]) ? {ALN_RSH_W{1'b1}}
-                                                                           : aln_rfull_e2[ALN_RSH_W-1:0];
+  wire [RDQ_EXP_W-1:0] aln_rfull0_e2 = ~aln_dec_e2 ? aln_diff01_e2[RDQ_EXP_W-1:0]
+                                     : aln_keep0_e2 ? {RDQ_EXP_W{1'b0}}
+                                     : aln_over0_e2[RDQ_EXP_W-1:0];
+  wire [RDQ_EXP_W-1:0] aln_rfull1_e2 = ~aln_dec_e2 ? aln_diff10_e2[RDQ_EXP_W-1:0]
+                                     : aln_keep1_e2 ? {RDQ_EXP_W{1'b0}}
+                                     : aln_over1_e2[RDQ_EXP_W-1:0];
 
   // Digit shifts of 64 and up clear the window just as 36 would.
-  wire [ALN_DSH_W-1:0] aln_rdig_e2 = (|aln_rfull_e2[RDQ_EXP_W-1:ALN_DSH_W]) ? {ALN_DSH_W{1'b1}}
-                                                                           : aln_rfull_e2[ALN_DSH_W-1:0];
+  wire [ALN_RSH_W-1:0] aln_rsh0_e2 = (|aln_rfull0_e2[RDQ_EXP_W-1:ALN_RSH_W]) ? {ALN_RSH_W{1'b1}}
+                                                                             : aln_rfull0_e2[ALN_RSH_W-1:0];
+  wire [ALN_RSH_W-1:0] aln_rsh1_e2 = (|aln_rfull1_e2[RDQ_EXP_W-1:ALN_RSH_W]) ? {ALN_RSH_W{1'b1}}
+                                                                             : aln_rfull1_e2[ALN_RSH_W-1:0];
+  wire [ALN_DSH_W-1:0] aln_rdig0_e2 = (|aln_rfull0_e2[RDQ_EXP_W-1:ALN_DSH_W]) ? {ALN_DSH_W{1'b1}}
+                                                                              : aln_rfull0_e2[ALN_DSH_W-1:0];
+  wire [ALN_DSH_W-1:0] aln_rdig1_e2 = (|aln_rfull1_e2[RDQ_EXP_W-1:ALN_DSH_W]) ? {ALN_DSH_W{1'b1}}
+                                                                              : aln_rfull1_e2[ALN_DSH_W-1:0];
 
+  wire [ALN_DSH_W-1:0] aln_xsh_e2 = aln_swap_e2 ? aln_xsh1_e2 : aln_xsh0_e2;
+  wire [ALN_RSH_W-1:0] aln_rsh_e2 = aln_swap_e2 ? aln_rsh1_e2 : aln_rsh0_e2;
+  wire [ALN_DSH_W-1:0] aln_rdig_e2 = aln_swap_e2 ? aln_rdig1_e2 : aln_rdig0_e2;
   wire [ALN_BSH_W-1:0] aln_ysh_e2 = aln_dec_e2 ? {aln_rdig_e2, 2'b00} : aln_rsh_e2;
 
   // ---------------------------------------------------------------------------
@@ -209,17 +263,13 @@ module rdq_aln_e2 (
   wire [RDQ_EXP_W-1:0] aln_posl0_e2 = aln_pos0_e2 - {{(RDQ_EXP_W - RDQ_LZC_W) {1'b0}}, op0_lzc_e2};
   wire [RDQ_EXP_W-1:0] aln_posl1_e2 = aln_pos1_e2 - {{(RDQ_EXP_W - RDQ_LZC_W) {1'b0}}, op1_lzc_e2};
 
-  reg [RDQ_EXP_W-1:0] aln_exp_e2;
-
-  always @* begin
-    if (~aln_dec_e2) begin
-      aln_exp_e2 = aln_swap_e2 ? aln_pos1_e2 : aln_pos0_e2;
-    end else if (aln_keep_y_e2) begin
-      aln_exp_e2 = aln_swap_e2 ? aln_pos0_e2 : aln_pos1_e2;
-    end else begin
-      aln_exp_e2 = aln_swap_e2 ? aln_posl1_e2 : aln_posl0_e2;
-    end
-  end
+  wire [RDQ_EXP_W-1:0] aln_exp0_sel_e2 = ~aln_dec_e2 ? aln_pos0_e2
+                                       : aln_keep0_e2 ? aln_pos1_e2
+                                       : aln_posl0_e2;
+  wire [RDQ_EXP_W-1:0] aln_exp1_sel_e2 = ~aln_dec_e2 ? aln_pos1_e2
+                                       : aln_keep1_e2 ? aln_pos0_e2
+                                       : aln_posl1_e2;
+  wire [RDQ_EXP_W-1:0] aln_exp_e2 = aln_swap_e2 ? aln_exp1_sel_e2 : aln_exp0_sel_e2;
 
   wire [RDQ_EXP_W-1:0] aln_pref_e2 = (aln_swap_e2 ? op0_exp_e2 : op1_exp_e2) - aln_bias_e2;
 
@@ -355,7 +405,6 @@ module rdq_aln_e2 (
   wire [RDQ_EXP_W-1:0] aln_count_lim16_e2 = aln_count_lim_e2[RDQ_EXP_W-1:0];
   wire [RDQ_EXP_W-1:0] aln_count_sat_e2 = aln_count_high_e2 ? aln_count_lim16_e2 :
       aln_count_low_e2 ? -aln_count_lim16_e2 : iss_host_e2[RDQ_EXP_W-1:0];
-  wire signed [RDQ_EXP_W-1:0] aln_scaled_e2 = aln_q0_e2 + aln_count_sat_e2;
 
   localparam signed [RDQ_EXP_W-1:0] ALN_D64_FLOOR_S = ALN_D64_FLOOR[RDQ_EXP_W-1:0];
   localparam signed [RDQ_EXP_W-1:0] ALN_D128_FLOOR_S = ALN_D128_FLOOR[RDQ_EXP_W-1:0];
@@ -371,48 +420,82 @@ module rdq_aln_e2 (
       ALN_NARROW64_GAP[RDQ_LZC_W-1:0];
   wire [RDQ_EXP_W-1:0] aln_narrow_cut_e2 = (op0_lzc_e2 < aln_narrow_gap_e2) ?
       {{(RDQ_EXP_W - RDQ_LZC_W) {1'b0}}, aln_narrow_gap_e2 - op0_lzc_e2} : {RDQ_EXP_W{1'b0}};
-  wire signed [RDQ_EXP_W-1:0] aln_narrow_e2 = aln_q0_e2 + aln_narrow_cut_e2;
   wire signed [RDQ_EXP_W-1:0] aln_narrow_floor_e2 = aln_cvtn_d32_e2 ? ALN_D32_FLOOR_S :
       ALN_D64_FLOOR_S;
 
-  reg signed [RDQ_EXP_W-1:0] aln_target_e2;
-  reg signed [RDQ_EXP_W-1:0] aln_source_q_e2;
+  // Target T, its distance above the source exponent and T less the window
+  // low. Every sum starts from the fields, so none waits for the clamp of T
+  // to its floor. The signs are exact while exponent fields stay below 2^14
+  // in the decimal formats and 2^15 in binary ones, which is all the
+  // unpacker makes.
+  wire [RDQ_EXP_W-1:0] aln_scaled_e2 = op0_exp_e2 + aln_count_sat_e2 - aln_bias_e2;
+  wire [RDQ_EXP_W-1:0] aln_scaled_low_e2 = op0_exp_e2 + aln_count_sat_e2 - aln_low_bias_e2;
+  wire [RDQ_EXP_W-1:0] aln_scaled_lift_e2 = aln_floor_bias_e2 - op0_exp_e2 - aln_count_sat_e2;
+
+  // The floor test of SCALEB is made for each saturation case, so it does
+  // not wait for the saturated count.
+  wire [RDQ_EXP_W-1:0] aln_count_free_e2 = iss_host_e2[RDQ_EXP_W-1:0];
+  wire [RDQ_EXP_W-1:0] aln_scaled_over_e2 = op0_exp_e2 + aln_count_free_e2 - aln_floor_bias_e2;
+  wire [RDQ_EXP_W-1:0] aln_scaled_high_e2 = op0_exp_e2 - aln_floor_high_e2;
+  wire [RDQ_EXP_W-1:0] aln_scaled_low_over_e2 = op0_exp_e2 - aln_floor_low_e2;
+  wire aln_scaled_under_e2 = aln_count_high_e2 ? aln_scaled_high_e2[RDQ_EXP_W-1] :
+      aln_count_low_e2 ? aln_scaled_low_over_e2[RDQ_EXP_W-1] : aln_scaled_over_e2[RDQ_EXP_W-1];
+
+  wire aln_rint_under_e2 = op0_exp_e2 < aln_bias_e2;
+  wire [RDQ_EXP_W-1:0] aln_rint_lift_e2 = aln_bias_e2 - op0_exp_e2;
+  wire [RDQ_EXP_W-1:0] aln_q0_low_e2 = op0_exp_e2 - aln_low_bias_e2;
+
+  // The narrowed exponent q + max(0, gap - lzc) is under the floor when
+  // both of its arms are, which keeps the cut out of the test.
+  wire [RDQ_EXP_W-1:0] aln_narrow_cut_over_e2 = op0_exp_e2 - aln_lzc0_e2[RDQ_EXP_W-1:0] -
+      aln_ncut_bias_e2;
+  wire aln_narrow_under_e2 = (op0_exp_e2 < aln_nfloor_bias_e2) &
+      aln_narrow_cut_over_e2[RDQ_EXP_W-1];
+  wire [RDQ_EXP_W-1:0] aln_narrow_lift_e2 = aln_nfloor_bias_e2 - op0_exp_e2;
+  wire [RDQ_EXP_W-1:0] aln_narrow_low_e2 = op0_exp_e2 + aln_narrow_cut_e2 - aln_low_bias_e2;
+
+  wire [RDQ_EXP_W-1:0] aln_q1_low_e2 = op1_exp_e2 - aln_low_bias_e2;
+
+  reg [RDQ_EXP_W-1:0] aln_tdist_e2;
+  reg [RDQ_EXP_W-1:0] aln_texp_e2;
   reg signed [RDQ_EXP_W-1:0] aln_tpref_e2;
 
   always @* begin
     if (aln_scaleb_op_e2) begin
-      aln_target_e2   = (aln_scaled_e2 < aln_floor_e2) ? aln_floor_e2 : aln_scaled_e2;
-      aln_source_q_e2 = aln_scaled_e2;
-      aln_tpref_e2    = aln_scaled_e2;
+      aln_tdist_e2 = aln_scaled_under_e2 ? aln_scaled_lift_e2 : {RDQ_EXP_W{1'b0}};
+      aln_texp_e2  = aln_scaled_under_e2 ? aln_floor_e2 - ALN_DEC_LOW[RDQ_EXP_W-1:0] :
+          aln_scaled_low_e2;
+      aln_tpref_e2 = aln_scaled_e2;
     end else if (aln_rint_op_e2) begin
-      aln_target_e2   = aln_q0_e2[RDQ_EXP_W-1] ? {RDQ_EXP_W{1'b0}} : aln_q0_e2;
-      aln_source_q_e2 = aln_q0_e2;
-      aln_tpref_e2    = aln_target_e2;
+      aln_tdist_e2 = aln_rint_under_e2 ? aln_rint_lift_e2 : {RDQ_EXP_W{1'b0}};
+      aln_texp_e2  = aln_rint_under_e2 ? -ALN_DEC_LOW[RDQ_EXP_W-1:0] : aln_q0_low_e2;
+      aln_tpref_e2 = aln_rint_under_e2 ? {RDQ_EXP_W{1'b0}} : aln_q0_e2;
     end else if (aln_cvtn_op_e2) begin
-      aln_target_e2   = (aln_narrow_e2 < aln_narrow_floor_e2) ? aln_narrow_floor_e2 : aln_narrow_e2;
-      aln_source_q_e2 = aln_q0_e2;
-      aln_tpref_e2    = aln_q0_e2;
+      aln_tdist_e2 = aln_narrow_under_e2 ? aln_narrow_lift_e2 : aln_narrow_cut_e2;
+      aln_texp_e2  = aln_narrow_under_e2 ? aln_narrow_floor_e2 - ALN_DEC_LOW[RDQ_EXP_W-1:0] :
+          aln_narrow_low_e2;
+      aln_tpref_e2 = aln_q0_e2;
     end else if (aln_quant_op_e2) begin
-      aln_target_e2   = aln_q1_e2;
-      aln_source_q_e2 = aln_q0_e2;
-      aln_tpref_e2    = aln_q1_e2;
+      aln_tdist_e2 = aln_diff10_e2[RDQ_EXP_W-1:0];
+      aln_texp_e2  = aln_q1_low_e2;
+      aln_tpref_e2 = aln_q1_e2;
     end else begin
-      aln_target_e2   = {RDQ_EXP_W{1'b0}};
-      aln_source_q_e2 = {RDQ_EXP_W{1'b0}};
-      aln_tpref_e2    = {RDQ_EXP_W{1'b0}};
+      aln_tdist_e2 = {RDQ_EXP_W{1'b0}};
+      aln_texp_e2  = -ALN_DEC_LOW[RDQ_EXP_W-1:0];
+      aln_tpref_e2 = {RDQ_EXP_W{1'b0}};
     end
   end
 
-  wire signed [RDQ_EXP_W-1:0] aln_tdist_e2 = aln_target_e2 - aln_source_q_e2;
-  wire signed [RDQ_EXP_W-1:0] aln_tlift_e2 = aln_source_q_e2 - aln_target_e2;
-  wire aln_tleft_e2 = aln_tdist_e2[RDQ_EXP_W-1];
+  // Only QUANT places to the left. Every other target lies at or above the
+  // operand's own exponent, so the side is known from the fields alone.
+  wire aln_tleft_e2 = aln_quant_op_e2 & aln_diff10_e2[ALN_DIF_W-1];
   wire [ALN_DSH_W-1:0] aln_tsh_e2 = (|aln_tdist_e2[RDQ_EXP_W-1:ALN_DSH_W]) ? {ALN_DSH_W{1'b1}} :
       aln_tdist_e2[ALN_DSH_W-1:0];
-  wire [RDQ_EXP_W-1:0] aln_texp_e2 = aln_target_e2 - ALN_DEC_LOW[RDQ_EXP_W-1:0];
 
-  // QUANT to a lower exponent must keep every digit
-  wire aln_tfit_e2 = aln_tlift_e2 <= $signed({{(RDQ_EXP_W - RDQ_LZC_W) {1'b0}}, op0_lzc_e2});
-  wire aln_tover_e2 = aln_quant_op_e2 & aln_tleft_e2 & (op0_class_e2 != RDQ_CL_ZERO) & ~aln_tfit_e2;
+  // QUANT to a lower exponent must keep every digit, so the lift may not
+  // exceed the leading zeros.
+  wire [ALN_DIF_W-1:0] aln_tspare_e2 = aln_exp1_e2 + aln_lzc0_e2 - aln_exp0_e2;
+  wire aln_tover_e2 = aln_quant_op_e2 & (op0_class_e2 != RDQ_CL_ZERO) & aln_tspare_e2[ALN_DIF_W-1];
 
   // logB of a finite non-zero operand, as sign and magnitude
   localparam integer ALN_D64_TOP = RDQ_DIG16 - 1 - RDQ_D64_BIAS;
@@ -450,20 +533,31 @@ module rdq_aln_e2 (
       ((iss_opcode_e2 == RDQ_OP_CVTSF) | (iss_opcode_e2 == RDQ_OP_CVTUF));
   wire aln_host_neg_e2 = (iss_opcode_e2 == RDQ_OP_CVTSF) & iss_host_e2[ALN_INT_W-1];
   wire [ALN_INT_W-1:0] aln_host_mag_e2 = aln_host_neg_e2 ? -iss_host_e2 : iss_host_e2;
-  wire [ALN_INT_CNT_W-1:0] aln_host_lzc_e2;
-  wire aln_host_zero_e2;
+
+  // The count runs on the ones' complement beside the negation, not after
+  // it. Only a negative power of two gains a leading digit from the +1.
+  wire [ALN_INT_W-1:0] aln_host_inv_e2 = iss_host_e2 ^ {ALN_INT_W{aln_host_neg_e2}};
+  wire aln_host_pow_e2 = aln_host_neg_e2 &
+      ~|(iss_host_e2[ALN_INT_W-2:0] & ~iss_host_e2[ALN_INT_W-1:1]);
+  wire [ALN_INT_CNT_W-1:0] aln_host_inv_lzc_e2;
+  wire aln_host_inv_zero_e2;
 
   rdq_lzc #(
       .WIDTH  (ALN_INT_W),
       .COUNT_W(ALN_INT_CNT_W)
   ) u_host_lzc (
-      .data (aln_host_mag_e2),
-      .count(aln_host_lzc_e2),
-      .zero (aln_host_zero_e2)
+      .data (aln_host_inv_e2),
+      .count(aln_host_inv_lzc_e2),
+      .zero (aln_host_inv_zero_e2)
   );
 
+  wire [ALN_DSH_W-1:0] aln_host_lzc_e2 = aln_host_inv_lzc_e2[ALN_DSH_W-1:0] -
+      {{(ALN_DSH_W - 1) {1'b0}}, aln_host_pow_e2};
+  wire aln_host_zero_e2 = aln_host_inv_zero_e2 & ~aln_host_neg_e2;
+  wire [RDQ_EXP_W-1:0] aln_host_top_e2 = ALN_INT_TOP[RDQ_EXP_W-1:0] +
+      {{(RDQ_EXP_W - 1) {1'b0}}, aln_host_pow_e2};
   wire [RDQ_EXP_W-1:0] aln_host_field_e2 = aln_host_zero_e2 ? {RDQ_EXP_W{1'b0}} :
-      ALN_INT_TOP[RDQ_EXP_W-1:0] - {{(RDQ_EXP_W - ALN_INT_CNT_W) {1'b0}}, aln_host_lzc_e2};
+      aln_host_top_e2 - {{(RDQ_EXP_W - ALN_INT_CNT_W) {1'b0}}, aln_host_inv_lzc_e2};
 
   // Binary round to integral: the operand keeps its frame and the subnormal
   // position of the adder is moved onto its units bit, so the window exponent
@@ -586,7 +680,7 @@ module rdq_aln_e2 (
       ~aln_target_op_e2 ? aln_ywin_e2 :
       aln_tspec_e2 ? aln_win1_e2 : aln_ty_e2 ? aln_win0_e2 : {RDQ_WIN_W{1'b0}};
   wire [ALN_DSH_W-1:0] aln_xsh_sel_e2 = ~aln_target_op_e2 ? aln_xsh_e2 :
-      aln_tleft_e2 ? aln_tlift_e2[ALN_DSH_W-1:0] : {ALN_DSH_W{1'b0}};
+      aln_tleft_e2 ? aln_diff01_e2[ALN_DSH_W-1:0] : {ALN_DSH_W{1'b0}};
   wire [ALN_BSH_W-1:0] aln_ysh_sel_e2 = aln_toint_op_e2 ? aln_int_ysh_e2 :
       aln_brint_op_e2 ? aln_rint_ysh_e2 : aln_cvtn_b64_e2 ? aln_narrow_ysh_e2 :
       ~aln_target_op_e2 ? aln_ysh_e2 :
@@ -643,7 +737,7 @@ module rdq_aln_e2 (
       aln_cvtw_e3 <= aln_cvtw_op_e2;
       aln_cvtn_e3 <= aln_cvtn_op_e2;
       aln_cvtn_d32_e3 <= aln_cvtn_d32_e2;
-      aln_lzc0_e3 <= aln_fromint_op_e2 ? aln_host_lzc_e2[ALN_DSH_W-1:0] : op0_lzc_e2[ALN_DSH_W-1:0];
+      aln_lzc0_e3 <= aln_fromint_op_e2 ? aln_host_lzc_e2 : op0_lzc_e2[ALN_DSH_W-1:0];
       aln_fromint_e3 <= aln_fromint_op_e2;
       aln_bpass_e3 <= aln_brint_pass_e2;
       aln_dec_e3 <= aln_dec_e2;
