@@ -7,5 +7,3 @@ rtl/rdq_rnd_e6.v
 rtl/rdq_rnd_e7.v
 rtl/rdq_rnd_dec.v
 rtl/rdq_rnd_inc.v
-rtl/rdq_lzc_dig.v
-rtl/rdq_lzc.v

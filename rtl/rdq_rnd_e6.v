@@ -444,23 +444,59 @@ module rdq_rnd_e6 (
   // 10^(P-1). Binary checks after rounding, so a result that rounds up to
   // 2^emin is still tiny unless rounding one bit lower reaches it too.
   // Each precision is checked on its own and the one-hot select comes last.
+  // The top digit or bit of a precision sits at l + span, so its masks come
+  // from the thermometers like those above, and the test reads the selected
+  // sum directly instead of the shifted coefficient.
   wire [RND_TOPS-1:0] rnd_small_e6;
 
   genvar top;
   generate
     for (top = 0; top < RND_TOPS; top = top + 1) begin : g_small
       localparam DEC = (top == RND_TOP_D128) || (top == RND_TOP_D64) || (top == RND_TOP_D32);
-      localparam integer HIGH = (top == RND_TOP_D128) ? 4 * RDQ_DIG34 :
-          (top == RND_TOP_D64) ? 4 * RDQ_DIG16 : (top == RND_TOP_D32) ? 4 * RDQ_DIG7 :
-          (top == RND_TOP_B128) ? RDQ_BSIG_W : RND_B64_SIG_W;
-      localparam integer LEAD_W = DEC ? RND_DIG_BITS : 1;
-      localparam [LEAD_W-1:0] LEAD_ONE = 1;
+      localparam integer SPAN = (top == RND_TOP_D128) ? RND_SPAN_D128_VALUE :
+          (top == RND_TOP_D64) ? RND_SPAN_D64_VALUE : (top == RND_TOP_D32) ? RND_SPAN_D32_VALUE :
+          (top == RND_TOP_B128) ? RND_SPAN_B128_VALUE : RND_SPAN_B64_VALUE;
 
-      wire [LEAD_W-1:0] lead = rnd_t_pred_e6[HIGH-1-:LEAD_W];
-      wire rest_zero = ~|rnd_t_pred_e6[HIGH-LEAD_W-1:0];
+      wire [RND_EXT_W-1:0] at_top;
+      wire [RND_EXT_W-1:0] at_rest;
 
-      assign rnd_small_e6[top] = (lead == {LEAD_W{1'b0}}) |
-          (rnd_k_e6 & (lead == LEAD_ONE) & rest_zero);
+      for (bit_index = 0; bit_index < RND_EXT_W; bit_index = bit_index + 1) begin : g_bit
+        localparam integer POS = DEC ? bit_index / RND_DIG_BITS : bit_index;
+        localparam integer LOW = POS - SPAN;
+
+        // Thermometer entries k = LOW + 1, LOW + 2 and POS + 2, set when
+        // position k - 2 lies below l. Negative positions always do.
+        wire [RND_BTHERM_W-1:0] therm;
+        wire below_low_m1;
+        wire below_low;
+        wire below_pos = therm[POS+2];
+
+        if (DEC) begin : g_dec
+          assign therm = {{(RND_BTHERM_W - RND_DTHERM_W) {1'b0}}, rnd_dtherm_e6};
+        end else begin : g_bin
+          assign therm = rnd_btherm_e6;
+        end
+        if (LOW + 1 < 2) begin : g_m1_under
+          assign below_low_m1 = 1'b1;
+        end else begin : g_m1_pos
+          assign below_low_m1 = therm[LOW+1];
+        end
+        if (LOW + 2 < 2) begin : g_low_under
+          assign below_low = 1'b1;
+        end else begin : g_low_pos
+          assign below_low = therm[LOW+2];
+        end
+
+        assign at_top[bit_index]  = below_low_m1 & ~below_low;
+        assign at_rest[bit_index] = below_low & ~below_pos;
+      end
+
+      wire [RND_DIG_BITS-1:0] lead = pick(rnd_h_e6 & at_top);
+      wire rest_zero = ~|(rnd_h_e6 & at_rest);
+      wire lead_zero = DEC ? (lead == 4'd0) : ~|lead;
+      wire lead_one = DEC ? (lead == 4'd1) : |lead;
+
+      assign rnd_small_e6[top] = lead_zero | (rnd_k_e6 & lead_one & rest_zero);
     end
   endgenerate
 

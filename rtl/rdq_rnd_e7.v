@@ -172,30 +172,49 @@ module rdq_rnd_e7 (
   wire [RDQ_EXP_W-1:0] rnd_qmax_b_e7 = rnd_d128_e7 ? RND_D128_QMAX_B :
       rnd_d32_e7 ? RND_D32_QMAX_B : RND_D64_QMAX_B;
 
-  // The count runs on the incremented sum beside the carry select. After a
-  // carry the coefficient is 10^(P-1), which leaves no room.
-  wire [RND_CNT_W-1:0] rnd_lzc34_e7;
-  wire rnd_lzc_zero_e7;
-
-  rdq_lzc_dig #(
-      .DIGITS (RDQ_DIG34),
-      .COUNT_W(RND_CNT_W)
-  ) u_lzc_dig (
-      .digits(rnd_r_e7),
-      .count (rnd_lzc34_e7),
-      .zero  (rnd_lzc_zero_e7)
-  );
-
-  wire rnd_zero_r_e7 = ~rnd_rcarry_e7 & rnd_lzc_zero_e7;
-  wire rnd_exact_zero_e7 = rnd_zero_r_e7 & ~rnd_inexact_e7;
-
-  // Fold-down: pad with zeros to bring q down to qmax when the coefficient
-  // still fits in P digits, else overflow.
-  wire [RND_CNT_W-1:0] rnd_room_e7 = rnd_lzc34_e7 - (rnd_d128_e7 ? {RND_CNT_W{1'b0}} :
-      rnd_d32_e7 ? RND_D32_GAP : RND_D64_GAP);
   wire [RND_CNT_W-1:0] rnd_fold_lo_c0_e7 = rnd_fold_lo_e7[0+:RND_CNT_W];
   wire [RND_CNT_W-1:0] rnd_fold_lo_c1_e7 = rnd_fold_lo_e7[RND_CNT_W+:RND_CNT_W];
-  wire rnd_fold_ok_c0_e7 = rnd_fold_hz_e7[0] & (rnd_fold_lo_c0_e7 <= rnd_room_e7);
+
+  // Fold-down: pad with zeros to bring q down to qmax when the coefficient
+  // still fits in P digits, else overflow. A fold by f digits fits when no
+  // digit from P - f up is set. The mask of those digits comes from
+  // registers alone, so only an OR of the sum's digits follows the
+  // increment, where a digit count and a subtraction were before.
+  wire [RDQ_DIG34-1:0] rnd_r_nz_e7;
+  wire [RDQ_DIG34-1:0] rnd_fold_mask_e7;
+
+  genvar digit;
+  generate
+    for (digit = 0; digit < RDQ_DIG34; digit = digit + 1) begin : g_fold
+      localparam integer NEED128 = RDQ_DIG34 - digit;
+      localparam integer NEED64 = RDQ_DIG16 - digit;
+      localparam integer NEED32 = RDQ_DIG7 - digit;
+
+      // Digits at and above P are always in the mask
+      wire reach128 = rnd_fold_lo_c0_e7 >= NEED128[RND_CNT_W-1:0];
+      wire reach64;
+      wire reach32;
+
+      if (digit < RDQ_DIG16) begin : g_in64
+        assign reach64 = rnd_fold_lo_c0_e7 >= NEED64[RND_CNT_W-1:0];
+      end else begin : g_over64
+        assign reach64 = 1'b1;
+      end
+      if (digit < RDQ_DIG7) begin : g_in32
+        assign reach32 = rnd_fold_lo_c0_e7 >= NEED32[RND_CNT_W-1:0];
+      end else begin : g_over32
+        assign reach32 = 1'b1;
+      end
+
+      assign rnd_r_nz_e7[digit] = |rnd_r_e7[4*digit+:4];
+      assign rnd_fold_mask_e7[digit] = rnd_d128_e7 ? reach128 : rnd_d32_e7 ? reach32 : reach64;
+    end
+  endgenerate
+
+  wire rnd_zero_r_e7 = ~rnd_rcarry_e7 & ~|rnd_r_nz_e7;
+  wire rnd_exact_zero_e7 = rnd_zero_r_e7 & ~rnd_inexact_e7;
+
+  wire rnd_fold_ok_c0_e7 = rnd_fold_hz_e7[0] & ~|(rnd_r_nz_e7 & rnd_fold_mask_e7);
   wire rnd_fold_ok_c1_e7 = rnd_fold_hz_e7[1] & (rnd_fold_lo_c1_e7 == {RND_CNT_W{1'b0}});
   wire rnd_fold_ok_e7 = rnd_rcarry_e7 ? rnd_fold_ok_c1_e7 : rnd_fold_ok_c0_e7;
   wire rnd_dec_high_e7 = rnd_rcarry_e7 ? rnd_high_e7[1] : rnd_high_e7[0];

@@ -21,7 +21,6 @@ rtl/rdq_rf_sq.v
 rtl/rdq_unp.v
 rtl/rdq_dpd_dec.v
 rtl/rdq_lzc.v
-rtl/rdq_lzc_dig.v
 rtl/rdq_aln.v
 rtl/rdq_aln_e2.v
 rtl/rdq_aln_e3.v

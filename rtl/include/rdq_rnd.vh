@@ -96,10 +96,3 @@ localparam integer RND_SPAN_D64_VALUE = RDQ_DIG16 - 1;
 localparam integer RND_SPAN_B128_VALUE = RDQ_BSIG_W - 1;
 localparam integer RND_SPAN_D32_VALUE = RDQ_DIG7 - 1;
 localparam integer RND_SPAN_B64_VALUE = RND_B64_SIG_W - 1;
-
-// Digits of decimal64 and decimal32 above the coefficient in the 34-digit
-// field
-localparam integer RND_D64_GAP_VALUE = RDQ_DIG34 - RDQ_DIG16;
-localparam [RND_CNT_W-1:0] RND_D64_GAP = RND_D64_GAP_VALUE[RND_CNT_W-1:0];
-localparam integer RND_D32_GAP_VALUE = RDQ_DIG34 - RDQ_DIG7;
-localparam [RND_CNT_W-1:0] RND_D32_GAP = RND_D32_GAP_VALUE[RND_CNT_W-1:0];

@@ -8,5 +8,5 @@ UNIT_SRCS  := $(CURDIR)/dv/units/bdiv/rdq_bdiv_chain.v rtl/checkers/rdq_bdiv_chk
               $(sort $(wildcard rtl/rdq_ddiv*.v)) \
               rtl/rdq_add.v rtl/rdq_add_e4.v rtl/rdq_add_e5.v rtl/rdq_add_lza.v rtl/rdq_pfx.v \
               rtl/rdq_rnd.v rtl/rdq_rnd_e6.v rtl/rdq_rnd_e7.v rtl/rdq_rnd_dec.v rtl/rdq_rnd_inc.v \
-              rtl/rdq_lzc.v rtl/rdq_lzc_dig.v rtl/rdq_pak.v rtl/rdq_dpd_enc.v
+              rtl/rdq_lzc.v rtl/rdq_pak.v rtl/rdq_dpd_enc.v
 UNIT_TESTS := test_bdiv test_div_ec
