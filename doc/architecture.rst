@@ -290,10 +290,11 @@ The decimal integer conversions have their own iterative datapath in
 ``rdq_bmul`` rather than the Booth array, because the array's cycles are
 taken by the product's carry-save sums and a conversion needs a different
 step. In E2 a digit shifter scales the coefficient by its exponent and splits
-integer from fraction digits, or the integer's magnitude is formed. Cycles
-t + 3 to t + 7 retire 13 bits a cycle by shift-and-add-3 (integer to BCD) or
-4 digits a cycle by multiply-by-ten (BCD to integer), and t + 8 places the
-window. The decimal fraction reaches E4 as the two-bit code of section
+integer from fraction digits, or the integer's magnitude is formed and its top
+four bits are shifted into the BCD register, which needs one add-3 step at
+most. Cycles t + 3 to t + 7 retire the other 60 bits, 12 a cycle, by
+shift-and-add-3 (integer to BCD), or 4 digits a cycle as one multiply by 10^4
+and add (BCD to integer), and t + 8 places the window. The decimal fraction reaches E4 as the two-bit code of section
 10.11, and the round-up is done by the injection.
 
 The multiplier resolves its product fully before E4, so ``bmul_carry_e4`` and
@@ -739,6 +740,9 @@ the three unpack bundles of section 10.3 and the host operand
 ``iss_host_e2``. An engine starts when ``iss_valid_e2`` is high and the
 opcode and format are its own, as listed below. The operation leaves the
 control line after E2 and comes back at E4 in its reserved cycle.
+``rdq_bmul`` decodes the same start one cycle earlier from ``iss_valid_e1``,
+``iss_opcode_e1`` and ``iss_format_e1`` and registers it with the flush
+applied, so that the select of its array inputs in E2 comes from a flop.
 
 ============  ===============================================  ==========
 Engine        Operations                                       Classes

@@ -4,7 +4,9 @@
 module rdq_bmul (
     clk,
     rst_n,
-    iss_valid_e2,
+    iss_valid_e1,
+    iss_opcode_e1,
+    iss_format_e1,
     iss_opcode_e2,
     iss_format_e2,
     iss_rm_e2,
@@ -95,7 +97,9 @@ module rdq_bmul (
   input wire clk;
   input wire rst_n;
 
-  input wire iss_valid_e2;
+  input wire iss_valid_e1;
+  input wire [RDQ_OPC_W-1:0] iss_opcode_e1;
+  input wire [RDQ_FMT_W-1:0] iss_format_e1;
   input wire [RDQ_OPC_W-1:0] iss_opcode_e2;
   input wire [RDQ_FMT_W-1:0] iss_format_e2;
   input wire [RDQ_RM_W-1:0] iss_rm_e2;
@@ -149,25 +153,49 @@ module rdq_bmul (
   output reg [RDQ_FLAG_W-1:0] bmul_spec_flags_e4;
 
   // ===========================================================================
+  // E1: start decode
+  // ===========================================================================
+  // The start is decoded from the E1 control line and registered, so the E2
+  // select of the array inputs comes straight from a flop. The flush is
+  // applied at both ends, which keeps the register equal to the E2 decode.
+  wire bmul_b128_e1 = iss_format_e1 == RDQ_FMT_B128;
+  wire bmul_dec_e1 = (iss_format_e1 == RDQ_FMT_D64) | (iss_format_e1 == RDQ_FMT_D128);
+  wire bmul_cvt_op_e1 = (iss_opcode_e1 == RDQ_OP_CVTSF) | (iss_opcode_e1 == RDQ_OP_CVTUF) |
+      (iss_opcode_e1 == RDQ_OP_CVTFS) | (iss_opcode_e1 == RDQ_OP_CVTFU);
+  wire bmul_live_e1 = iss_valid_e1 & ~iss_flush;
+  wire bmul_mul_e1 = bmul_live_e1 & bmul_b128_e1 & (iss_opcode_e1 == RDQ_OP_MUL);
+  wire bmul_fma_e1 = bmul_live_e1 & bmul_b128_e1 & (iss_opcode_e1 == RDQ_OP_FMA);
+  wire bmul_cvt_e1 = bmul_live_e1 & bmul_dec_e1 & bmul_cvt_op_e1;
+
+  reg bmul_take_e2;
+  reg bmul_fma_take_e2;
+  reg bmul_cvt_take_e2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bmul_take_e2     <= 1'b0;
+      bmul_fma_take_e2 <= 1'b0;
+      bmul_cvt_take_e2 <= 1'b0;
+    end else begin
+      bmul_take_e2     <= bmul_mul_e1 | bmul_fma_e1 | bmul_cvt_e1;
+      bmul_fma_take_e2 <= bmul_fma_e1;
+      bmul_cvt_take_e2 <= bmul_cvt_e1;
+    end
+  end
+
+  // ===========================================================================
   // E2: start, specials and exponent
   // ===========================================================================
 
   // ---------------------------------------------------------------------------
-  // Start decode
+  // Start
   // ---------------------------------------------------------------------------
-  wire bmul_b128_e2 = iss_format_e2 == RDQ_FMT_B128;
-  wire bmul_mul_e2 = iss_valid_e2 & ~iss_flush & bmul_b128_e2 & (iss_opcode_e2 == RDQ_OP_MUL);
-  wire bmul_fma_e2 = iss_valid_e2 & ~iss_flush & bmul_b128_e2 & (iss_opcode_e2 == RDQ_OP_FMA);
-  wire bmul_dec_e2 = (iss_format_e2 == RDQ_FMT_D64) | (iss_format_e2 == RDQ_FMT_D128);
-  wire bmul_cvt_op_e2 = (iss_opcode_e2 == RDQ_OP_CVTSF) | (iss_opcode_e2 == RDQ_OP_CVTUF) |
-      (iss_opcode_e2 == RDQ_OP_CVTFS) | (iss_opcode_e2 == RDQ_OP_CVTFU);
-  wire bmul_cvt_e2 = iss_valid_e2 & ~iss_flush & bmul_dec_e2 & bmul_cvt_op_e2;
-  wire bmul_start_e2 = bmul_mul_e2 | bmul_fma_e2 | bmul_cvt_e2;
-
-  // The datapath selects take the start without the flush, which only stops
-  // the control. This keeps the trap decision off the array's input muxes.
-  wire bmul_take_e2 = iss_valid_e2 & ((bmul_b128_e2 & ((iss_opcode_e2 == RDQ_OP_MUL) |
-      (iss_opcode_e2 == RDQ_OP_FMA))) | (bmul_dec_e2 & bmul_cvt_op_e2));
+  // The datapath selects take the start without the flush of this cycle,
+  // which only stops the control. This keeps the trap decision off the
+  // array's input muxes.
+  wire bmul_start_e2 = bmul_take_e2 & ~iss_flush;
+  wire bmul_fma_e2 = bmul_fma_take_e2 & ~iss_flush;
+  wire bmul_cvt_e2 = bmul_cvt_take_e2 & ~iss_flush;
 
   // ---------------------------------------------------------------------------
   // Special operands
@@ -347,12 +375,13 @@ module rdq_bmul (
   // Window select
   // ---------------------------------------------------------------------------
   // A folded product keeps only its top bit as the round bit, and only at
-  // l = 144. Everything else of it is sticky.
+  // l = 144. Its sticky is always set, because both significands have bit
+  // 112 set: the product lies in [2^224, 2^226) and is not a power of two,
+  // so a bit below the top one is set. The constant keeps the resolve adder
+  // off the sticky flop.
   wire [RDQ_WIN_W-1:0] bmul_win_norm = bmul_product[BMUL_WIN_LOW+:RDQ_WIN_W];
   wire bmul_sticky_norm = |bmul_product[BMUL_WIN_LOW-1:0];
   wire bmul_fold_round = bmul_edge & bmul_win_norm[RDQ_WIN_W-1];
-  wire bmul_fold_sticky = bmul_sticky_norm | (|bmul_win_norm[RDQ_WIN_W-2:0]) |
-      (~bmul_edge & bmul_win_norm[RDQ_WIN_W-1]);
   wire [RDQ_WIN_W-1:0] bmul_win_fold = {
     {(RDQ_WIN_W - BMUL_FOLD_POS) {1'b0}}, bmul_fold_round, {(BMUL_FOLD_POS - 1) {1'b0}}
   };
@@ -369,7 +398,7 @@ module rdq_bmul (
       bmul_win_sticky = 1'b1;
     end else if (bmul_fold) begin
       bmul_win        = bmul_win_fold;
-      bmul_win_sticky = bmul_fold_sticky;
+      bmul_win_sticky = 1'b1;
     end else begin
       bmul_win        = bmul_win_norm;
       bmul_win_sticky = bmul_sticky_norm;

@@ -32,16 +32,21 @@ module rdq_bmul_cvt (
   localparam integer CVT_INT_W = CVT_INT_DIG * CVT_DIG_BITS;
   localparam integer CVT_STEPS = 5;
 
-  // Binary to BCD: 13 shift-and-add-3 steps per cycle over a 65-bit
-  // magnitude with one leading zero
-  localparam integer CVT_BITS_PER_STEP = 13;
+  // Binary to BCD: E2 shifts in the top four magnitude bits, which need one
+  // add-3 at most, and 12 shift-and-add-3 steps per cycle take the other 60
+  localparam integer CVT_BITS_PER_STEP = 12;
   localparam integer CVT_MAG_W = CVT_BITS_PER_STEP * CVT_STEPS;
+  localparam integer CVT_PRE_W = RDQ_HOST_W - CVT_MAG_W;
+  localparam integer CVT_PRE_TOP = RDQ_HOST_W - 1;
 
   // BCD to binary: 4 digits per cycle over 20 digits. The accumulator
   // holds up to 10^20 - 1.
-  localparam integer CVT_DIG_PER_STEP = 4;
   localparam integer CVT_ACC_W = 67;
   localparam integer CVT_LIMIT_W = 65;
+  localparam integer CVT_QUAD_W = 14;
+  localparam [CVT_QUAD_W-1:0] CVT_TEN = 14'd10;
+  localparam [CVT_QUAD_W-1:0] CVT_HUNDRED = 14'd100;
+  localparam [CVT_QUAD_W-1:0] CVT_THOUSAND = 14'd1000;
 
   // Digit shifter: the coefficient with 35 fraction digits below it moves
   // left by q + 35 digits (0 to 55), so the units digit lands at digit 70
@@ -109,6 +114,13 @@ module rdq_bmul_cvt (
   // ---------------------------------------------------------------------------
   wire cvt_int_neg_e2 = (cvt_opcode_e2 == RDQ_OP_CVTSF) & cvt_host_e2[RDQ_HOST_W-1];
   wire [RDQ_HOST_W-1:0] cvt_int_mag_e2 = cvt_int_neg_e2 ? ~cvt_host_e2 + 1'b1 : cvt_host_e2;
+
+  // First shift-and-add-3 steps: the BCD value holds at most three bits
+  // until the fifth step, which corrects it once and shifts in bit 60
+  wire [2:0] cvt_pre_top_e2 = cvt_int_mag_e2[CVT_PRE_TOP-:3];
+  wire [CVT_DIG_BITS-1:0] cvt_pre_fix_e2 = (cvt_pre_top_e2 > 3'd4) ?
+      {1'b0, cvt_pre_top_e2} + 4'd3 : {1'b0, cvt_pre_top_e2};
+  wire [CVT_PRE_W:0] cvt_pre_bcd_e2 = {cvt_pre_fix_e2, cvt_int_mag_e2[CVT_MAG_W]};
 
   // ---------------------------------------------------------------------------
   // Decimal source
@@ -191,18 +203,23 @@ module rdq_bmul_cvt (
   // ---------------------------------------------------------------------------
   // BCD to binary
   // ---------------------------------------------------------------------------
-  reg [CVT_ACC_W-1:0] cvt_tens_acc;
-  reg [CVT_INT_W-1:0] cvt_tens_bcd;
+  // Four digits at once as acc x 10^4 plus their value, so the cycle holds
+  // one multi-operand add instead of four in a row. 10^4 is
+  // 2^13 + 2^10 + 2^9 + 2^8 + 2^4.
+  wire [CVT_QUAD_W-1:0] cvt_quad3 = {10'd0, cvt_bcd[CVT_INT_W-1-:CVT_DIG_BITS]};
+  wire [CVT_QUAD_W-1:0] cvt_quad2 = {10'd0, cvt_bcd[CVT_INT_W-1-CVT_DIG_BITS-:CVT_DIG_BITS]};
+  wire [CVT_QUAD_W-1:0] cvt_quad1 = {10'd0, cvt_bcd[CVT_INT_W-1-2*CVT_DIG_BITS-:CVT_DIG_BITS]};
+  wire [CVT_QUAD_W-1:0] cvt_quad0 = {10'd0, cvt_bcd[CVT_INT_W-1-3*CVT_DIG_BITS-:CVT_DIG_BITS]};
+  wire [CVT_QUAD_W-1:0] cvt_quad_value = cvt_quad3 * CVT_THOUSAND + cvt_quad2 * CVT_HUNDRED +
+      cvt_quad1 * CVT_TEN + cvt_quad0;
 
-  always @(*) begin
-    cvt_tens_acc = cvt_acc;
-    cvt_tens_bcd = cvt_bcd;
-    for (step = 0; step < CVT_DIG_PER_STEP; step = step + 1) begin
-      cvt_tens_acc = {cvt_tens_acc[CVT_ACC_W-4:0], 3'b000} + {cvt_tens_acc[CVT_ACC_W-2:0], 1'b0} +
-          {{(CVT_ACC_W - CVT_DIG_BITS) {1'b0}}, cvt_tens_bcd[CVT_INT_W-1-:CVT_DIG_BITS]};
-      cvt_tens_bcd = {cvt_tens_bcd[CVT_INT_W-CVT_DIG_BITS-1:0], {CVT_DIG_BITS{1'b0}}};
-    end
-  end
+  wire [CVT_ACC_W-1:0] cvt_tens_acc = {cvt_acc[CVT_ACC_W-14:0], 13'd0} +
+      {cvt_acc[CVT_ACC_W-11:0], 10'd0} + {cvt_acc[CVT_ACC_W-10:0], 9'd0} +
+      {cvt_acc[CVT_ACC_W-9:0], 8'd0} + {cvt_acc[CVT_ACC_W-5:0], 4'd0} +
+      {{(CVT_ACC_W - CVT_QUAD_W) {1'b0}}, cvt_quad_value};
+  wire [CVT_INT_W-1:0] cvt_tens_bcd = {
+    cvt_bcd[CVT_INT_W-4*CVT_DIG_BITS-1:0], {(4 * CVT_DIG_BITS) {1'b0}}
+  };
 
   // ---------------------------------------------------------------------------
   // State
@@ -210,15 +227,16 @@ module rdq_bmul_cvt (
   always @(posedge clk) begin
     if (cvt_start_e2) begin
       cvt_to_dec <= cvt_to_dec_e2;
-      cvt_d64    <= cvt_d64_e2;
-      cvt_neg    <= cvt_to_dec_e2 ? cvt_int_neg_e2 : cvt_sign_e2;
-      cvt_nan    <= ~cvt_to_dec_e2 & cvt_nan_e2;
-      cvt_inf    <= ~cvt_to_dec_e2 & cvt_inf_e2;
-      cvt_over   <= ~cvt_to_dec_e2 & cvt_over_e2;
-      cvt_code   <= cvt_to_dec_e2 ? 2'b00 : cvt_code_e2;
-      cvt_mag    <= {{(CVT_MAG_W - RDQ_HOST_W) {1'b0}}, cvt_int_mag_e2};
-      cvt_bcd    <= cvt_to_dec_e2 ? {CVT_INT_W{1'b0}} : cvt_int_digits_e2;
-      cvt_acc    <= {CVT_ACC_W{1'b0}};
+      cvt_d64 <= cvt_d64_e2;
+      cvt_neg <= cvt_to_dec_e2 ? cvt_int_neg_e2 : cvt_sign_e2;
+      cvt_nan <= ~cvt_to_dec_e2 & cvt_nan_e2;
+      cvt_inf <= ~cvt_to_dec_e2 & cvt_inf_e2;
+      cvt_over <= ~cvt_to_dec_e2 & cvt_over_e2;
+      cvt_code <= cvt_to_dec_e2 ? 2'b00 : cvt_code_e2;
+      cvt_mag <= cvt_int_mag_e2[CVT_MAG_W-1:0];
+      cvt_bcd    <= cvt_to_dec_e2 ? {{(CVT_INT_W - CVT_PRE_W - 1) {1'b0}}, cvt_pre_bcd_e2} :
+          cvt_int_digits_e2;
+      cvt_acc <= {CVT_ACC_W{1'b0}};
     end else if (cvt_step) begin
       if (cvt_to_dec) begin
         cvt_bcd <= cvt_dabble_bcd;

@@ -531,7 +531,9 @@ module rdq_top (
   rdq_bmul u_bmul (
       .clk               (clk),
       .rst_n             (rst_n),
-      .iss_valid_e2      (iss_valid_e2),
+      .iss_valid_e1      (iss_valid_e1),
+      .iss_opcode_e1     (iss_opcode_e1),
+      .iss_format_e1     (iss_format_e1),
       .iss_opcode_e2     (iss_opcode_e2),
       .iss_format_e2     (iss_format_e2),
       .iss_rm_e2         (iss_rm_e2),

@@ -66,7 +66,6 @@ module rdq_bmul_chain (
   reg [RDQ_DATA_W-1:0] iss_src0_e1;
   reg [RDQ_DATA_W-1:0] iss_src1_e1;
   reg [RDQ_DATA_W-1:0] iss_src2_e1;
-  reg iss_valid_e2;
   reg [RDQ_OPC_W-1:0] iss_opcode_e2;
   reg [RDQ_FMT_W-1:0] iss_format_e2;
   reg [RDQ_RM_W-1:0] iss_rm_e2;
@@ -75,10 +74,8 @@ module rdq_bmul_chain (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       iss_valid_e1 <= 1'b0;
-      iss_valid_e2 <= 1'b0;
     end else begin
       iss_valid_e1 <= is_valid & ~iss_flush;
-      iss_valid_e2 <= iss_valid_e1 & ~iss_flush;
     end
   end
 
@@ -237,7 +234,9 @@ module rdq_bmul_chain (
   rdq_bmul u_bmul (
       .clk               (clk),
       .rst_n             (rst_n),
-      .iss_valid_e2      (iss_valid_e2),
+      .iss_valid_e1      (iss_valid_e1),
+      .iss_opcode_e1     (iss_opcode_e1),
+      .iss_format_e1     (iss_format_e1),
       .iss_opcode_e2     (iss_opcode_e2),
       .iss_format_e2     (iss_format_e2),
       .iss_rm_e2         (iss_rm_e2),

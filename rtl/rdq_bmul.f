@@ -1,0 +1,11 @@
+// ============================================================================
+// rdq_bmul.f : RTL of rdq_bmul for unit synthesis
+// ============================================================================
++incdir+rtl/include
+rtl/rdq_bmul.v
+rtl/rdq_bmul_arr.v
+rtl/rdq_bmul_csa.v
+rtl/rdq_bmul_fma.v
+rtl/rdq_bmul_lza.v
+rtl/rdq_bmul_cvt.v
+rtl/rdq_lzc.v
