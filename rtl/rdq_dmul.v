@@ -313,7 +313,9 @@ module rdq_dmul (
   // subnormal round position stays inside the window. The fine step for the
   // shorter product is taken in the window cycle. The placement is worked
   // out from the held operand fields during the iterations, which keeps it
-  // out of the E2 multiples cycle.
+  // out of the E2 multiples cycle. It takes two of those cycles, because the
+  // sums and the compares do not fit one together. Every run has at least
+  // 16, and the held fields stay put until the window cycle.
   wire signed [DMUL_WIDE_W-1:0] dmul_exp0_wide = {2'b00, dmul_exp0};
   wire signed [DMUL_WIDE_W-1:0] dmul_exp1_wide = {2'b00, dmul_exp1};
   wire signed [DMUL_WIDE_W-1:0] dmul_lzc0_wide = {{(DMUL_WIDE_W - RDQ_LZC_W) {1'b0}}, dmul_lzc0};
@@ -321,10 +323,25 @@ module rdq_dmul (
   wire signed [DMUL_WIDE_W-1:0] dmul_bias = dmul_d128 ? DMUL_BIAS128 : DMUL_BIAS64;
   wire signed [DMUL_WIDE_W-1:0] dmul_prec = dmul_d128 ? DMUL_P128 : DMUL_P64;
 
-  wire [RDQ_EXP_W-1:0] dmul_q = dmul_exp0 + dmul_exp1 - {dmul_bias[RDQ_EXP_W-2:0], 1'b0};
-  wire signed [DMUL_WIDE_W-1:0] dmul_long = dmul_prec - dmul_lzc0_wide - dmul_lzc1_wide;
-  wire signed [DMUL_WIDE_W-1:0] dmul_tiny = dmul_bias - dmul_exp0_wide - dmul_exp1_wide - DMUL_GAP;
+  // Placement sums
+  wire [RDQ_EXP_W-1:0] dmul_q_sum = dmul_exp0 + dmul_exp1 - {dmul_bias[RDQ_EXP_W-2:0], 1'b0};
+  wire signed [DMUL_WIDE_W-1:0] dmul_long_sum = dmul_prec - dmul_lzc0_wide - dmul_lzc1_wide;
+  wire signed [DMUL_WIDE_W-1:0] dmul_tiny_sum = dmul_bias - dmul_exp0_wide - dmul_exp1_wide -
+      DMUL_GAP;
 
+  reg [RDQ_EXP_W-1:0] dmul_q;
+  reg signed [DMUL_WIDE_W-1:0] dmul_long;
+  reg signed [DMUL_WIDE_W-1:0] dmul_tiny;
+
+  always @(posedge clk) begin
+    if (dmul_run) begin
+      dmul_q    <= dmul_q_sum;
+      dmul_long <= dmul_long_sum;
+      dmul_tiny <= dmul_tiny_sum;
+    end
+  end
+
+  // Placement compares
   wire signed [DMUL_WIDE_W-1:0] dmul_floor = (dmul_tiny > DMUL_ZERO) ? dmul_tiny : DMUL_ZERO;
   wire dmul_long_wins = dmul_long > dmul_floor;
   wire signed [DMUL_WIDE_W-1:0] dmul_down = dmul_long_wins ? dmul_long : dmul_floor;
