@@ -160,8 +160,8 @@ Class        Cycles after IS                             *k*
 BMUL         E1, 7 iterations                            9
 FMA          E1, 7 iterations, 3 FMA cycles              12
 DCVT         E1, 7 iterations                            9
-DMUL16       E1, multiples, 16 iterations, window        20
-DMUL34       E1, multiples, 34 iterations, window        38
+DMUL16       E1, digit 0, sums, 15 iterations, window    20
+DMUL34       E1, digit 0, sums, 33 iterations, window    38
 DDIV16       E1, normalize, 18 iterations, 3 tail        24
 DDIV34       E1, normalize, 36 iterations, 5 tail        44
 BDIV         E1, 58 iterations, 2 tail                   62
@@ -303,14 +303,18 @@ binary range the rounder handles are sent as 2^143 with sticky at the
 largest such exponent, and products far below the subnormal range as a round
 bit and sticky, so the round position always lies inside the window.
 
-``rdq_dmul`` precomputes the multiplicand multiples in one cycle, retires one
-multiplier digit per cycle into a decimal carry-save accumulator for exactly
-16 or 34 iterations, and selects the 36-digit window in one cycle from the
-operands' leading-zero counts. The lowest accumulator digit is final each
-cycle and is shifted into a low register for sticky. The window moves one
-digit further when the product turns out one digit shorter than the counts
-allow. The window exponent never goes below qmin - 35, so deeper products
-become sticky alone and round at qmin.
+``rdq_dmul`` forms the carry-free multiples (two, four, five and eight times
+the multiplicand) in E2 and adds the multiple of multiplier digit 0 there, as
+the sum of at most two of them taken position by position, into a decimal
+carry-save accumulator. The multiples that need a carry-propagate add (three,
+six, seven and nine times) are formed in the next cycle. It then retires one
+multiplier digit per cycle for exactly 15 or 33 iterations, and selects the
+36-digit window in one cycle from the operands' leading-zero counts. The
+lowest accumulator digit is final each cycle and is shifted into a low
+register for sticky. The window moves one digit further when the product
+turns out one digit shorter than the counts allow. The window exponent never
+goes below qmin - 35, so deeper products become sticky alone and round at
+qmin.
 
 8  Register file and memory queues
 ==================================

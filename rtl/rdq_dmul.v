@@ -74,8 +74,9 @@ module rdq_dmul (
   // Field digit of the leading product digit, less the operand digit count
   localparam integer DMUL_TOP_BASE = RDQ_DIG34 + DMUL_LCASE;
 
-  localparam integer DMUL_ITER128_VALUE = RDQ_DIG34 - 1;
-  localparam integer DMUL_ITER64_VALUE = RDQ_DIG16 - 1;
+  // Digit 0 is taken in E2, so the run covers the other P - 1 digits
+  localparam integer DMUL_ITER128_VALUE = RDQ_DIG34 - 2;
+  localparam integer DMUL_ITER64_VALUE = RDQ_DIG16 - 2;
   localparam integer DMUL_SH_MAX_VALUE = (1 << DMUL_SH_W) - 1;
 
   localparam signed [DMUL_WIDE_W-1:0] DMUL_P128 = RDQ_DIG34[DMUL_WIDE_W-1:0];
@@ -196,30 +197,82 @@ module rdq_dmul (
   end
 
   // ---------------------------------------------------------------------------
-  // Multiples
+  // Carry-free multiples
   // ---------------------------------------------------------------------------
   wire [DMUL_MULT_W-1:0] dmul_x1_e2;
   wire [DMUL_MULT_W-1:0] dmul_x2_e2;
-  wire [DMUL_MULT_W-1:0] dmul_x3_e2;
   wire [DMUL_MULT_W-1:0] dmul_x4_e2;
   wire [DMUL_MULT_W-1:0] dmul_x5_e2;
-  wire [DMUL_MULT_W-1:0] dmul_x6_e2;
-  wire [DMUL_MULT_W-1:0] dmul_x7_e2;
   wire [DMUL_MULT_W-1:0] dmul_x8_e2;
-  wire [DMUL_MULT_W-1:0] dmul_x9_e2;
 
   rdq_dmul_mult u_mult (
       .mult_x (unp0_coef_e2),
       .mult_x1(dmul_x1_e2),
       .mult_x2(dmul_x2_e2),
-      .mult_x3(dmul_x3_e2),
       .mult_x4(dmul_x4_e2),
       .mult_x5(dmul_x5_e2),
-      .mult_x6(dmul_x6_e2),
-      .mult_x7(dmul_x7_e2),
-      .mult_x8(dmul_x8_e2),
-      .mult_x9(dmul_x9_e2)
+      .mult_x8(dmul_x8_e2)
   );
+
+  // ---------------------------------------------------------------------------
+  // First multiplier digit
+  // ---------------------------------------------------------------------------
+  // Digit 0 adds at most two carry-free multiples, position by position, into
+  // the accumulator's carry-save form. The multiples that need a carry-propagate
+  // add are formed in the next cycle, so none of them is on the E2 path.
+  wire [DMUL_DIG_BITS-1:0] dmul_first_e2 = unp1_coef_e2[DMUL_DIG_BITS-1:0];
+  reg  [  DMUL_MULT_W-1:0] dmul_first_a_e2;
+  reg  [  DMUL_MULT_W-1:0] dmul_first_b_e2;
+
+  always @* begin
+    dmul_first_a_e2 = {DMUL_MULT_W{1'b0}};
+    dmul_first_b_e2 = {DMUL_MULT_W{1'b0}};
+    case (dmul_first_e2)
+      4'd1: dmul_first_a_e2 = dmul_x1_e2;
+      4'd2: dmul_first_a_e2 = dmul_x2_e2;
+      4'd3: begin
+        dmul_first_a_e2 = dmul_x2_e2;
+        dmul_first_b_e2 = dmul_x1_e2;
+      end
+      4'd4: dmul_first_a_e2 = dmul_x4_e2;
+      4'd5: dmul_first_a_e2 = dmul_x5_e2;
+      4'd6: begin
+        dmul_first_a_e2 = dmul_x4_e2;
+        dmul_first_b_e2 = dmul_x2_e2;
+      end
+      4'd7: begin
+        dmul_first_a_e2 = dmul_x5_e2;
+        dmul_first_b_e2 = dmul_x2_e2;
+      end
+      4'd8: dmul_first_a_e2 = dmul_x8_e2;
+      4'd9: begin
+        dmul_first_a_e2 = dmul_x5_e2;
+        dmul_first_b_e2 = dmul_x4_e2;
+      end
+      default: ;
+    endcase
+  end
+
+  wire [  DMUL_MULT_W-1:0] dmul_first_sum_e2;
+  wire [DMUL_MULT_DIG-1:0] dmul_first_carry_e2;
+
+  generate
+    for (digit = 0; digit < DMUL_MULT_DIG; digit = digit + 1) begin : g_first
+      wire [DMUL_DIG_BITS:0] total = {1'b0, dmul_first_a_e2[digit*DMUL_DIG_BITS+:DMUL_DIG_BITS]} +
+          {1'b0, dmul_first_b_e2[digit*DMUL_DIG_BITS+:DMUL_DIG_BITS]};
+      wire wrap = total >= 5'd10;
+      wire [DMUL_DIG_BITS-1:0] fixed = total[DMUL_DIG_BITS-1:0] + 4'd6;
+
+      assign dmul_first_carry_e2[digit] = wrap;
+      assign dmul_first_sum_e2[digit*DMUL_DIG_BITS+:DMUL_DIG_BITS] = wrap ? fixed :
+          total[DMUL_DIG_BITS-1:0];
+    end
+  endgenerate
+
+  // The multiple of digit 0 is below 10^35, so its top position never carries.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire dmul_first_top_carry = dmul_first_carry_e2[DMUL_MULT_DIG-1];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Iterations
@@ -228,6 +281,7 @@ module rdq_dmul (
   // ---------------------------------------------------------------------------
   // Control
   // ---------------------------------------------------------------------------
+  reg dmul_sums;
   reg dmul_run;
   reg dmul_last;
   reg [DMUL_CNT_W-1:0] dmul_count;
@@ -236,19 +290,23 @@ module rdq_dmul (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      dmul_sums  <= 1'b0;
       dmul_run   <= 1'b0;
       dmul_last  <= 1'b0;
       dmul_count <= {DMUL_CNT_W{1'b0}};
     end else if (iss_flush) begin
+      dmul_sums  <= 1'b0;
       dmul_run   <= 1'b0;
       dmul_last  <= 1'b0;
       dmul_count <= {DMUL_CNT_W{1'b0}};
     end else if (dmul_start_e2) begin
-      dmul_run   <= 1'b1;
+      dmul_sums  <= 1'b1;
+      dmul_run   <= 1'b0;
       dmul_last  <= 1'b0;
       dmul_count <= dmul_d128_e2 ? DMUL_ITER128 : DMUL_ITER64;
     end else begin
-      dmul_run   <= dmul_run & ~dmul_run_done;
+      dmul_sums  <= 1'b0;
+      dmul_run   <= dmul_sums | (dmul_run & ~dmul_run_done);
       dmul_last  <= dmul_run_done;
       dmul_count <= dmul_run ? dmul_count - 1'b1 : dmul_count;
     end
@@ -282,13 +340,9 @@ module rdq_dmul (
     if (dmul_start_e2) begin
       dmul_x1         <= dmul_x1_e2;
       dmul_x2         <= dmul_x2_e2;
-      dmul_x3         <= dmul_x3_e2;
       dmul_x4         <= dmul_x4_e2;
       dmul_x5         <= dmul_x5_e2;
-      dmul_x6         <= dmul_x6_e2;
-      dmul_x7         <= dmul_x7_e2;
       dmul_x8         <= dmul_x8_e2;
-      dmul_x9         <= dmul_x9_e2;
       dmul_sign       <= dmul_sign_e2;
       dmul_d128       <= dmul_d128_e2;
       dmul_exp0       <= unp0_exp_e2;
@@ -304,6 +358,34 @@ module rdq_dmul (
   end
 
   // ---------------------------------------------------------------------------
+  // Multiples with carries
+  // ---------------------------------------------------------------------------
+  wire [DMUL_MULT_W-1:0] dmul_x3_sum;
+  wire [DMUL_MULT_W-1:0] dmul_x6_sum;
+  wire [DMUL_MULT_W-1:0] dmul_x7_sum;
+  wire [DMUL_MULT_W-1:0] dmul_x9_sum;
+
+  rdq_dmul_sums u_sums (
+      .sums_x1(dmul_x1),
+      .sums_x2(dmul_x2),
+      .sums_x4(dmul_x4),
+      .sums_x5(dmul_x5),
+      .sums_x3(dmul_x3_sum),
+      .sums_x6(dmul_x6_sum),
+      .sums_x7(dmul_x7_sum),
+      .sums_x9(dmul_x9_sum)
+  );
+
+  always @(posedge clk) begin
+    if (dmul_sums) begin
+      dmul_x3 <= dmul_x3_sum;
+      dmul_x6 <= dmul_x6_sum;
+      dmul_x7 <= dmul_x7_sum;
+      dmul_x9 <= dmul_x9_sum;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Window placement
   // ---------------------------------------------------------------------------
   // The product has nd = P - lzc0 + P - lzc1 digits or one fewer. With the
@@ -313,9 +395,9 @@ module rdq_dmul (
   // subnormal round position stays inside the window. The fine step for the
   // shorter product is taken in the window cycle. The placement is worked
   // out from the held operand fields during the iterations, which keeps it
-  // out of the E2 multiples cycle. It takes two of those cycles, because the
-  // sums and the compares do not fit one together. Every run has at least
-  // 16, and the held fields stay put until the window cycle.
+  // out of E2. It takes two of those cycles, because the sums and the
+  // compares do not fit one together. Every run has at least 15, and the
+  // held fields stay put until the window cycle.
   wire signed [DMUL_WIDE_W-1:0] dmul_exp0_wide = {2'b00, dmul_exp0};
   wire signed [DMUL_WIDE_W-1:0] dmul_exp1_wide = {2'b00, dmul_exp1};
   wire signed [DMUL_WIDE_W-1:0] dmul_lzc0_wide = {{(DMUL_WIDE_W - RDQ_LZC_W) {1'b0}}, dmul_lzc0};
@@ -436,10 +518,10 @@ module rdq_dmul (
 
   always @(posedge clk) begin
     if (dmul_start_e2) begin
-      dmul_mplr      <= unp1_coef_e2;
-      dmul_acc_sum   <= {RDQ_COEF_W{1'b0}};
-      dmul_acc_carry <= {RDQ_DIG34{1'b0}};
-      dmul_low       <= {RDQ_COEF_W{1'b0}};
+      dmul_mplr <= {{DMUL_DIG_BITS{1'b0}}, unp1_coef_e2[RDQ_COEF_W-1:DMUL_DIG_BITS]};
+      dmul_acc_sum <= dmul_first_sum_e2[DMUL_MULT_W-1:DMUL_DIG_BITS];
+      dmul_acc_carry <= dmul_first_carry_e2[RDQ_DIG34-1:0];
+      dmul_low <= {dmul_first_sum_e2[DMUL_DIG_BITS-1:0], {(RDQ_COEF_W - DMUL_DIG_BITS) {1'b0}}};
     end else if (dmul_run) begin
       dmul_mplr      <= {{DMUL_DIG_BITS{1'b0}}, dmul_mplr[RDQ_COEF_W-1:DMUL_DIG_BITS]};
       dmul_acc_sum   <= dmul_new_sum[DMUL_MULT_W-1:DMUL_DIG_BITS];

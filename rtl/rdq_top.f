@@ -42,6 +42,7 @@ rtl/rdq_bmul_lza.v
 rtl/rdq_bmul_cvt.v
 rtl/rdq_dmul.v
 rtl/rdq_dmul_mult.v
+rtl/rdq_dmul_sums.v
 rtl/rdq_dmul_dbl.v
 rtl/rdq_dmul_cpa.v
 rtl/rdq_dmul_win.v

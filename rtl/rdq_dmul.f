@@ -1,0 +1,10 @@
+// ============================================================================
+// rdq_dmul.f : RTL of rdq_dmul for unit synthesis
+// ============================================================================
++incdir+rtl/include
+rtl/rdq_dmul.v
+rtl/rdq_dmul_mult.v
+rtl/rdq_dmul_sums.v
+rtl/rdq_dmul_dbl.v
+rtl/rdq_dmul_cpa.v
+rtl/rdq_dmul_win.v
