@@ -157,8 +157,8 @@ are listed below. The latency of each class is *k* + 4.
 ===========  ==========================================  ===========
 Class        Cycles after IS                             *k*
 ===========  ==========================================  ===========
-BMUL         E1, 7 iterations                            9
-FMA          E1, 7 iterations, 3 FMA cycles              12
+BMUL         E1, 6 iterations, resolve                   9
+FMA          E1, 6 iterations, resolve, 3 FMA cycles     12
 DCVT         E1, 7 iterations                            9
 DMUL16       E1, digit 0, sums, 15 iterations, window    20
 DMUL34       E1, digit 0, sums, 33 iterations, window    38
@@ -265,15 +265,18 @@ separate divide engine follows slide 9 of the reference.
 7  Multipliers
 ==============
 
-``rdq_bmul`` recodes 18 multiplier bits per cycle into nine radix-4 Booth
-partial products and compresses them with three 3:2 counters and an 8:2
-counter into a 130-bit carry-save accumulator, after slide 5 of the
+``rdq_bmul`` recodes 20 multiplier bits per cycle into ten radix-4 Booth
+partial products and compresses them, with the negate units and the
+carry-save accumulator, in five levels of 3:2 counters, after slide 5 of the
 reference. The partial product signs are handled with the usual
-sign-extension constants, because the running sum would otherwise need 131
-bits. The 18 bits that leave the accumulator each cycle are resolved by a
-small adder into the low product part. E1 has already normalized subnormal
-significands, so the product lies in [1, 4) and seven iterations cover
-binary128. A new operation can start every 7 cycles.
+sign-extension constants, so every counter input is non-negative and the sum
+is exact in 135 bits. The 20 bits that leave the accumulator each cycle are
+resolved by a small adder into the low product part. E1 has already
+normalized subnormal significands, so the product lies in [1, 4) and six
+passes cover binary128. The seventh cycle resolves the high 106 bits of the
+product from the accumulator flops and selects the window, so the array and
+the resolve adder never share a cycle. A new operation can start every 7
+cycles.
 
 For FMA the addend is aligned during the iterations in a 341-bit field
 (3p + 2), because it can lie up to p + 2 bits above the product. Three more

@@ -113,14 +113,22 @@ module rdq_bmul_cvt (
   // Integer source
   // ---------------------------------------------------------------------------
   wire cvt_int_neg_e2 = (cvt_opcode_e2 == RDQ_OP_CVTSF) & cvt_host_e2[RDQ_HOST_W-1];
-  wire [RDQ_HOST_W-1:0] cvt_int_mag_e2 = cvt_int_neg_e2 ? ~cvt_host_e2 + 1'b1 : cvt_host_e2;
+  wire [CVT_MAG_W-1:0] cvt_low_mag_e2 = cvt_int_neg_e2 ? ~cvt_host_e2[CVT_MAG_W-1:0] + 1'b1 :
+      cvt_host_e2[CVT_MAG_W-1:0];
 
   // First shift-and-add-3 steps: the BCD value holds at most three bits
-  // until the fifth step, which corrects it once and shifts in bit 60
-  wire [2:0] cvt_pre_top_e2 = cvt_int_mag_e2[CVT_PRE_TOP-:3];
+  // until the fifth step, which corrects it once and shifts in bit 60. The
+  // top four magnitude bits come from the complement and a zero test of the
+  // bits below, so they do not wait on the negate's carry chain.
+  wire cvt_low_zero_e2 = ~|cvt_host_e2[CVT_MAG_W-1:0];
+  wire [CVT_PRE_W-1:0] cvt_top_neg_e2 = ~cvt_host_e2[CVT_PRE_TOP-:CVT_PRE_W] +
+      {{(CVT_PRE_W - 1) {1'b0}}, cvt_low_zero_e2};
+  wire [CVT_PRE_W-1:0] cvt_top_mag_e2 = cvt_int_neg_e2 ? cvt_top_neg_e2 :
+      cvt_host_e2[CVT_PRE_TOP-:CVT_PRE_W];
+  wire [2:0] cvt_pre_top_e2 = cvt_top_mag_e2[CVT_PRE_W-1:1];
   wire [CVT_DIG_BITS-1:0] cvt_pre_fix_e2 = (cvt_pre_top_e2 > 3'd4) ?
       {1'b0, cvt_pre_top_e2} + 4'd3 : {1'b0, cvt_pre_top_e2};
-  wire [CVT_PRE_W:0] cvt_pre_bcd_e2 = {cvt_pre_fix_e2, cvt_int_mag_e2[CVT_MAG_W]};
+  wire [CVT_PRE_W:0] cvt_pre_bcd_e2 = {cvt_pre_fix_e2, cvt_top_mag_e2[0]};
 
   // ---------------------------------------------------------------------------
   // Decimal source
@@ -162,6 +170,9 @@ module rdq_bmul_cvt (
   wire [1:0] cvt_code_e2 = {
     cvt_half_e2 | cvt_above_e2, cvt_above_e2 | (~cvt_half_e2 & ((|cvt_first_e2) | cvt_rest_e2))
   };
+
+  wire [CVT_INT_W-1:0] cvt_bcd_load_e2 = cvt_to_dec_e2 ?
+      {{(CVT_INT_W - CVT_PRE_W - 1) {1'b0}}, cvt_pre_bcd_e2} : cvt_int_digits_e2;
 
   // ===========================================================================
   // Iterations
@@ -227,16 +238,15 @@ module rdq_bmul_cvt (
   always @(posedge clk) begin
     if (cvt_start_e2) begin
       cvt_to_dec <= cvt_to_dec_e2;
-      cvt_d64 <= cvt_d64_e2;
-      cvt_neg <= cvt_to_dec_e2 ? cvt_int_neg_e2 : cvt_sign_e2;
-      cvt_nan <= ~cvt_to_dec_e2 & cvt_nan_e2;
-      cvt_inf <= ~cvt_to_dec_e2 & cvt_inf_e2;
-      cvt_over <= ~cvt_to_dec_e2 & cvt_over_e2;
-      cvt_code <= cvt_to_dec_e2 ? 2'b00 : cvt_code_e2;
-      cvt_mag <= cvt_int_mag_e2[CVT_MAG_W-1:0];
-      cvt_bcd    <= cvt_to_dec_e2 ? {{(CVT_INT_W - CVT_PRE_W - 1) {1'b0}}, cvt_pre_bcd_e2} :
-          cvt_int_digits_e2;
-      cvt_acc <= {CVT_ACC_W{1'b0}};
+      cvt_d64    <= cvt_d64_e2;
+      cvt_neg    <= cvt_to_dec_e2 ? cvt_int_neg_e2 : cvt_sign_e2;
+      cvt_nan    <= ~cvt_to_dec_e2 & cvt_nan_e2;
+      cvt_inf    <= ~cvt_to_dec_e2 & cvt_inf_e2;
+      cvt_over   <= ~cvt_to_dec_e2 & cvt_over_e2;
+      cvt_code   <= cvt_to_dec_e2 ? 2'b00 : cvt_code_e2;
+      cvt_mag    <= cvt_low_mag_e2;
+      cvt_bcd    <= cvt_bcd_load_e2;
+      cvt_acc    <= {CVT_ACC_W{1'b0}};
     end else if (cvt_step) begin
       if (cvt_to_dec) begin
         cvt_bcd <= cvt_dabble_bcd;
