@@ -294,10 +294,10 @@ The decimal integer conversions have their own iterative datapath in
 taken by the product's carry-save sums and a conversion needs a different
 step. In E2 a digit shifter scales the coefficient by its exponent and splits
 integer from fraction digits, or the integer's magnitude is formed and its top
-four bits are shifted into the BCD register, which needs one add-3 step at
-most. Cycles t + 3 to t + 7 retire the other 60 bits, 12 a cycle, by
-shift-and-add-3 (integer to BCD), or 4 digits a cycle as one multiply by 10^4
-and add (BCD to integer), and t + 8 places the window. The decimal fraction reaches E4 as the two-bit code of section
+nine bits are converted into three BCD digits. Cycles t + 3 to t + 7 retire
+the other 55 bits, 11 a cycle, by shift-and-add-3 (integer to BCD), or 4
+digits a cycle as one multiply by 10^4 and add (BCD to integer), and t + 8
+places the window. The decimal fraction reaches E4 as the two-bit code of section
 10.11, and the round-up is done by the injection.
 
 The multiplier resolves its product fully before E4, so ``bmul_carry_e4`` and

@@ -32,12 +32,15 @@ module rdq_bmul_cvt (
   localparam integer CVT_INT_W = CVT_INT_DIG * CVT_DIG_BITS;
   localparam integer CVT_STEPS = 5;
 
-  // Binary to BCD: E2 shifts in the top four magnitude bits, which need one
-  // add-3 at most, and 12 shift-and-add-3 steps per cycle take the other 60
-  localparam integer CVT_BITS_PER_STEP = 12;
+  // Binary to BCD: E2 converts the top nine magnitude bits, a value below
+  // 512 in three digits, and 11 shift-and-add-3 steps per cycle take the
+  // other 55
+  localparam integer CVT_BITS_PER_STEP = 11;
   localparam integer CVT_MAG_W = CVT_BITS_PER_STEP * CVT_STEPS;
   localparam integer CVT_PRE_W = RDQ_HOST_W - CVT_MAG_W;
   localparam integer CVT_PRE_TOP = RDQ_HOST_W - 1;
+  localparam integer CVT_PRE_DIG = 3;
+  localparam integer CVT_PRE_BCD_W = CVT_PRE_DIG * CVT_DIG_BITS;
 
   // BCD to binary: 4 digits per cycle over 20 digits. The accumulator
   // holds up to 10^20 - 1.
@@ -116,19 +119,30 @@ module rdq_bmul_cvt (
   wire [CVT_MAG_W-1:0] cvt_low_mag_e2 = cvt_int_neg_e2 ? ~cvt_host_e2[CVT_MAG_W-1:0] + 1'b1 :
       cvt_host_e2[CVT_MAG_W-1:0];
 
-  // First shift-and-add-3 steps: the BCD value holds at most three bits
-  // until the fifth step, which corrects it once and shifts in bit 60. The
-  // top four magnitude bits come from the complement and a zero test of the
-  // bits below, so they do not wait on the negate's carry chain.
+  // First shift-and-add-3 steps. The top magnitude bits come from the
+  // complement and a zero test of the bits below, so they do not wait on
+  // the negate's carry chain.
   wire cvt_low_zero_e2 = ~|cvt_host_e2[CVT_MAG_W-1:0];
   wire [CVT_PRE_W-1:0] cvt_top_neg_e2 = ~cvt_host_e2[CVT_PRE_TOP-:CVT_PRE_W] +
       {{(CVT_PRE_W - 1) {1'b0}}, cvt_low_zero_e2};
   wire [CVT_PRE_W-1:0] cvt_top_mag_e2 = cvt_int_neg_e2 ? cvt_top_neg_e2 :
       cvt_host_e2[CVT_PRE_TOP-:CVT_PRE_W];
-  wire [2:0] cvt_pre_top_e2 = cvt_top_mag_e2[CVT_PRE_W-1:1];
-  wire [CVT_DIG_BITS-1:0] cvt_pre_fix_e2 = (cvt_pre_top_e2 > 3'd4) ?
-      {1'b0, cvt_pre_top_e2} + 4'd3 : {1'b0, cvt_pre_top_e2};
-  wire [CVT_PRE_W:0] cvt_pre_bcd_e2 = {cvt_pre_fix_e2, cvt_top_mag_e2[0]};
+  reg [CVT_PRE_BCD_W-1:0] cvt_pre_bcd_e2;
+  integer pre_step;
+  integer pre_digit;
+
+  always @(*) begin
+    cvt_pre_bcd_e2 = {CVT_PRE_BCD_W{1'b0}};
+    for (pre_step = CVT_PRE_W - 1; pre_step >= 0; pre_step = pre_step - 1) begin
+      for (pre_digit = 0; pre_digit < CVT_PRE_DIG; pre_digit = pre_digit + 1) begin
+        if (cvt_pre_bcd_e2[pre_digit*CVT_DIG_BITS+:CVT_DIG_BITS] > 4'd4) begin
+          cvt_pre_bcd_e2[pre_digit*CVT_DIG_BITS+:CVT_DIG_BITS] =
+              cvt_pre_bcd_e2[pre_digit*CVT_DIG_BITS+:CVT_DIG_BITS] + 4'd3;
+        end
+      end
+      cvt_pre_bcd_e2 = {cvt_pre_bcd_e2[CVT_PRE_BCD_W-2:0], cvt_top_mag_e2[pre_step]};
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Decimal source
@@ -172,7 +186,7 @@ module rdq_bmul_cvt (
   };
 
   wire [CVT_INT_W-1:0] cvt_bcd_load_e2 = cvt_to_dec_e2 ?
-      {{(CVT_INT_W - CVT_PRE_W - 1) {1'b0}}, cvt_pre_bcd_e2} : cvt_int_digits_e2;
+      {{(CVT_INT_W - CVT_PRE_BCD_W) {1'b0}}, cvt_pre_bcd_e2} : cvt_int_digits_e2;
 
   // ===========================================================================
   // Iterations
