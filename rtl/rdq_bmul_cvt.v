@@ -150,21 +150,19 @@ module rdq_bmul_cvt (
   wire cvt_nan_e2 = (cvt_class_e2 == RDQ_CL_QNAN) | (cvt_class_e2 == RDQ_CL_SNAN);
   wire cvt_inf_e2 = cvt_class_e2 == RDQ_CL_INF;
 
-  wire signed [CVT_WIDE_W-1:0] cvt_q_e2 = {{(CVT_WIDE_W - RDQ_EXP_W) {1'b0}}, cvt_exp_e2} -
-      (cvt_d64_e2 ? CVT_BIAS64 : CVT_BIAS128);
-  wire signed [CVT_WIDE_W-1:0] cvt_shift_full_e2 = cvt_q_e2 + CVT_FRAC_S;
-  wire cvt_big_q_e2 = cvt_shift_full_e2 > CVT_SHIFT_MAX_S;
-  reg [CVT_SHIFT_W-1:0] cvt_shift_e2;
-
-  always @(*) begin
-    if (cvt_shift_full_e2 < 0) begin
-      cvt_shift_e2 = {CVT_SHIFT_W{1'b0}};
-    end else if (cvt_big_q_e2) begin
-      cvt_shift_e2 = CVT_SHIFT_MAX_S[CVT_SHIFT_W-1:0];
-    end else begin
-      cvt_shift_e2 = cvt_shift_full_e2[CVT_SHIFT_W-1:0];
-    end
-  end
+  // Digit shift q + 35, clamped to 0 to 55. Both formats' shifts are formed
+  // at once and the format picks one, which keeps its decode off the adders.
+  wire signed [CVT_WIDE_W-1:0] cvt_exp_wide_e2 = {{(CVT_WIDE_W - RDQ_EXP_W) {1'b0}}, cvt_exp_e2};
+  wire signed [CVT_WIDE_W-1:0] cvt_full64_e2 = cvt_exp_wide_e2 - CVT_BIAS64 + CVT_FRAC_S;
+  wire signed [CVT_WIDE_W-1:0] cvt_full128_e2 = cvt_exp_wide_e2 - CVT_BIAS128 + CVT_FRAC_S;
+  wire cvt_big64_e2 = cvt_full64_e2 > CVT_SHIFT_MAX_S;
+  wire cvt_big128_e2 = cvt_full128_e2 > CVT_SHIFT_MAX_S;
+  wire [CVT_SHIFT_W-1:0] cvt_shift64_e2 = (cvt_full64_e2 < 0) ? {CVT_SHIFT_W{1'b0}} :
+      cvt_big64_e2 ? CVT_SHIFT_MAX_S[CVT_SHIFT_W-1:0] : cvt_full64_e2[CVT_SHIFT_W-1:0];
+  wire [CVT_SHIFT_W-1:0] cvt_shift128_e2 = (cvt_full128_e2 < 0) ? {CVT_SHIFT_W{1'b0}} :
+      cvt_big128_e2 ? CVT_SHIFT_MAX_S[CVT_SHIFT_W-1:0] : cvt_full128_e2[CVT_SHIFT_W-1:0];
+  wire cvt_big_q_e2 = cvt_d64_e2 ? cvt_big64_e2 : cvt_big128_e2;
+  wire [CVT_SHIFT_W-1:0] cvt_shift_e2 = cvt_d64_e2 ? cvt_shift64_e2 : cvt_shift128_e2;
 
   wire [CVT_SCALE_W-1:0] cvt_scaled_e2 = {
     {(CVT_SHIFT_MAX * CVT_DIG_BITS) {1'b0}},
