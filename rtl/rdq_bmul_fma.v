@@ -319,6 +319,12 @@ module rdq_bmul_fma (
   wire [FMA_ADD_W-1:0] fma_f1_op_c = {1'b0, fma_f1_cfield} ^ {FMA_ADD_W{fma_f1_sub}};
   wire [FMA_ADD_W-1:0] fma_f1_op_p1 = fma_f1_op_p | {{(FMA_ADD_W - 1) {1'b0}}, fma_f1_sub};
 
+  // A zero sum is known from the fields themselves: equal fields for a
+  // subtraction, two zero fields for an addition. Taking it here keeps the
+  // zero test of the magnitude off the F2 sign path.
+  wire fma_f1_zero = fma_f1_sub ? (fma_f1_pfield == fma_f1_cfield) :
+      ~|(fma_f1_pfield | fma_f1_cfield);
+
   // The indicator runs one bit above the sign, because a sum whose top
   // bits are a run of propagates is marked at the sign position.
   wire [FMA_ADD_W-1:0] fma_f1_mark;
@@ -354,6 +360,7 @@ module rdq_bmul_fma (
   reg [FMA_CLS_W-1:0] fma_f2_spec_class;
   reg fma_f2_spec_sign;
   reg fma_f2_invalid;
+  reg fma_f2_zero;
 
   always @(posedge clk) begin
     if (fma_f1_valid) begin
@@ -373,6 +380,7 @@ module rdq_bmul_fma (
       fma_f2_spec_class <= fma_f1_spec_class;
       fma_f2_spec_sign  <= fma_f1_spec_sign;
       fma_f2_invalid    <= fma_f1_invalid;
+      fma_f2_zero       <= fma_f1_zero;
     end
   end
 
@@ -403,7 +411,6 @@ module rdq_bmul_fma (
     end
   end
 
-  wire fma_f2_zero = ~|fma_f2_mag;
   wire fma_f2_sign = fma_f2_zero ? (fma_f2_sub ? fma_f2_rdn : fma_f2_sign_p) : (fma_f2_neg ? fma_f2_sign_c : fma_f2_sign_p);
 
   // ---------------------------------------------------------------------------
