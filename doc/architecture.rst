@@ -157,11 +157,11 @@ are listed below. The latency of each class is *k* + 4.
 ===========  ==========================================  ===========
 Class        Cycles after IS                             *k*
 ===========  ==========================================  ===========
-BMUL         E1, 6 iterations, resolve                   9
-FMA          E1, 6 iterations, resolve, 3 FMA cycles     12
+BMUL         E1, 7 iterations                            9
+FMA          E1, 7 iterations, 3 FMA cycles              12
 DCVT         E1, 7 iterations                            9
-DMUL16       E1, digit 0, sums, 15 iterations, window    20
-DMUL34       E1, digit 0, sums, 33 iterations, window    38
+DMUL16       E1, 1 iteration, sums, 15 more, window      20
+DMUL34       E1, 1 iteration, sums, 33 more, window      38
 DDIV16       E1, normalize, 18 iterations, 3 tail        24
 DDIV34       E1, normalize, 36 iterations, 5 tail        44
 BDIV         E1, 58 iterations, 2 tail                   62
@@ -265,18 +265,16 @@ separate divide engine follows slide 9 of the reference.
 7  Multipliers
 ==============
 
-``rdq_bmul`` recodes 20 multiplier bits per cycle into ten radix-4 Booth
-partial products and compresses them, with the negate units and the
-carry-save accumulator, in five levels of 3:2 counters, after slide 5 of the
-reference. The partial product signs are handled with the usual
-sign-extension constants, so every counter input is non-negative and the sum
-is exact in 135 bits. The 20 bits that leave the accumulator each cycle are
-resolved by a small adder into the low product part. E1 has already
-normalized subnormal significands, so the product lies in [1, 4) and six
-passes cover binary128. The seventh cycle resolves the high 106 bits of the
-product from the accumulator flops and selects the window, so the array and
-the resolve adder never share a cycle. A new operation can start every 7
-cycles.
+``rdq_bmul`` recodes 18 multiplier bits per cycle into nine radix-4 Booth
+partial products and compresses them with three 3:2 counters and an 8:2
+counter into a 130-bit carry-save accumulator, after the section "DQE -
+Binary Multiplier" of "Decimal and Binary QP Precision Floating Point on IBM
+z13". The partial product signs are handled with the usual sign-extension
+constants, because the running sum would otherwise need 131 bits. The 18
+bits that leave the accumulator each cycle are resolved by a small adder
+into the low product part. E1 has already normalized subnormal significands,
+so the product lies in [1, 4) and seven iterations cover binary128. A new
+operation can start every 7 cycles.
 
 For FMA the addend is aligned during the iterations in a 341-bit field
 (3p + 2), because it can lie up to p + 2 bits above the product. Three more
@@ -297,8 +295,8 @@ integer from fraction digits, or the integer's magnitude is formed and its top
 nine bits are converted into three BCD digits. Cycles t + 3 to t + 7 retire
 the other 55 bits, 11 a cycle, by shift-and-add-3 (integer to BCD), or 4
 digits a cycle as one multiply by 10^4 and add (BCD to integer), and t + 8
-places the window. The decimal fraction reaches E4 as the two-bit code of section
-10.11, and the round-up is done by the injection.
+places the window. The decimal fraction reaches E4 as the two-bit code of
+section 10.11, and the round-up is done by the injection.
 
 The multiplier resolves its product fully before E4, so ``bmul_carry_e4`` and
 ``bmul_cin_e4`` are zero. Products whose window exponent would pass the
@@ -306,15 +304,16 @@ binary range the rounder handles are sent as 2^143 with sticky at the
 largest such exponent, and products far below the subnormal range as a round
 bit and sticky, so the round position always lies inside the window.
 
-``rdq_dmul`` forms the carry-free multiples (two, four, five and eight times
-the multiplicand) in E2 and adds the multiple of multiplier digit 0 there, as
-the sum of at most two of them taken position by position, into a decimal
-carry-save accumulator. The multiples that need a carry-propagate add (three,
-six, seven and nine times) are formed in the next cycle. It then retires one
-multiplier digit per cycle for exactly 15 or 33 iterations, and selects the
+``rdq_dmul`` retires one multiplier digit per iteration into a decimal
+carry-save accumulator for exactly 16 or 34 iterations, and selects the
 36-digit window in one cycle from the operands' leading-zero counts. The
-lowest accumulator digit is final each cycle and is shifted into a low
-register for sticky. The window moves one digit further when the product
+multiplicand multiples are precomputed. The carry-free ones (two, four, five
+and eight times) are formed in E2, where the first iteration adds the
+multiple of digit 0 as the sum of at most two of them, position by position.
+The multiples that need a carry-propagate add (three, six, seven and nine
+times) are formed in the next cycle, and the other 15 or 33 iterations follow
+it. The lowest accumulator digit is final each cycle and is shifted into a
+low register for sticky. The window moves one digit further when the product
 turns out one digit shorter than the counts allow. The window exponent never
 goes below qmin - 35, so deeper products become sticky alone and round at
 qmin.

@@ -53,17 +53,17 @@ module rdq_bmul (
   // Widths and constants
   // ---------------------------------------------------------------------------
   localparam integer BMUL_CLS_W = 3;
-  localparam integer BMUL_STEP = 20;
-  localparam integer BMUL_ITERS = 6;
+  localparam integer BMUL_STEP = 18;
+  localparam integer BMUL_ITERS = 7;
   localparam integer BMUL_CNT_W = 3;
   localparam integer BMUL_MPL_W = BMUL_STEP * BMUL_ITERS;
   localparam integer BMUL_ACC_W = 115;
   localparam integer BMUL_HIGH_W = 2 * RDQ_BSIG_W - BMUL_MPL_W;
+  localparam integer BMUL_LOW_KEEP = BMUL_MPL_W - BMUL_STEP;
   localparam integer BMUL_WIN_LOW = 2 * RDQ_BSIG_W - RDQ_WIN_W;
   localparam integer BMUL_WIDE_W = RDQ_EXP_W + 2;
 
-  // Six array passes, then one cycle for the resolve and the window
-  localparam integer BMUL_LAST_VALUE = BMUL_ITERS;
+  localparam integer BMUL_LAST_VALUE = BMUL_ITERS - 1;
   localparam [BMUL_CNT_W-1:0] BMUL_LAST = BMUL_LAST_VALUE[BMUL_CNT_W-1:0];
 
   // Accumulator start value: the 2^114 that completes the rows' constants
@@ -295,7 +295,7 @@ module rdq_bmul (
   reg [BMUL_ACC_W-1:0] bmul_acc_sum;
   reg [BMUL_ACC_W-1:0] bmul_acc_carry;
   reg bmul_low_carry;
-  reg [BMUL_MPL_W-1:0] bmul_low;
+  reg [BMUL_LOW_KEEP-1:0] bmul_low;
   reg bmul_sign;
   reg [RDQ_EXP_W-1:0] bmul_exp;
   reg bmul_edge;
@@ -346,30 +346,30 @@ module rdq_bmul (
       bmul_spec_sign  <= bmul_spec_sign_e2;
       bmul_spec_flags <= bmul_spec_flags_e2;
     end
-    if (bmul_take_e2 | (bmul_busy & ~bmul_last)) begin
+    if (bmul_take_e2 | bmul_busy) begin
       bmul_mplier    <= {{BMUL_STEP{1'b0}}, bmul_arr_mplier[BMUL_MPL_W-1:BMUL_STEP]};
       bmul_mprev     <= bmul_arr_mplier[BMUL_STEP-1];
       bmul_acc_sum   <= bmul_next_sum;
       bmul_acc_carry <= bmul_next_carry;
       bmul_low_carry <= bmul_arr_low_cout;
-      bmul_low       <= {bmul_arr_low, bmul_low[BMUL_MPL_W-1:BMUL_STEP]};
+      bmul_low       <= {bmul_arr_low, bmul_low[BMUL_LOW_KEEP-1:BMUL_STEP]};
     end
   end
 
   // ===========================================================================
-  // Last cycle: resolve and window
+  // Last iteration: resolve and window
   // ===========================================================================
 
   // ---------------------------------------------------------------------------
   // High resolve
   // ---------------------------------------------------------------------------
   // The accumulator holds the high product plus 2^114, which the truncation
-  // to the product width drops. The add has a cycle of its own after the
-  // array, because the hand-over needs a carry vector of zero for every
+  // to the product width drops. This add sits behind the array in the last
+  // cycle, because the hand-over needs a carry vector of zero for every
   // round position down to a subnormal one.
-  wire [BMUL_HIGH_W-1:0] bmul_high = bmul_acc_sum[BMUL_HIGH_W-1:0] +
-      bmul_acc_carry[BMUL_HIGH_W-1:0] + {{(BMUL_HIGH_W - 1) {1'b0}}, bmul_low_carry};
-  wire [2*RDQ_BSIG_W-1:0] bmul_product = {bmul_high, bmul_low};
+  wire [BMUL_HIGH_W-1:0] bmul_high = bmul_next_sum[BMUL_HIGH_W-1:0] +
+      bmul_next_carry[BMUL_HIGH_W-1:0] + {{(BMUL_HIGH_W - 1) {1'b0}}, bmul_arr_low_cout};
+  wire [2*RDQ_BSIG_W-1:0] bmul_product = {bmul_high, bmul_arr_low, bmul_low};
 
   // ---------------------------------------------------------------------------
   // Window select

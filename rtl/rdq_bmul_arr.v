@@ -18,7 +18,7 @@ module rdq_bmul_arr (
   // ---------------------------------------------------------------------------
   // Widths
   // ---------------------------------------------------------------------------
-  localparam integer ARR_ROWS = 10;
+  localparam integer ARR_ROWS = 9;
   localparam integer ARR_STEP = 2 * ARR_ROWS;
   localparam integer ARR_MAG_W = RDQ_BSIG_W + 1;
   localparam integer ARR_ROW_W = ARR_MAG_W + 2;
@@ -44,8 +44,8 @@ module rdq_bmul_arr (
   // ---------------------------------------------------------------------------
   // Row k is {1, ~neg, +/-m} at bit 2k with the negate unit in the neg
   // vector. The rows' constants and the 2^114 that the accumulator brings in
-  // add up to exactly 2^134, so every input is non-negative and the sum is
-  // exact in 135 bits without any sign extension.
+  // add up to exactly 2^132, so every input is non-negative and the sum is
+  // exact in 133 bits without any sign extension.
   wire [ARR_MAG_W-1:0] arr_one = {1'b0, arr_mcand};
   wire [ARR_MAG_W-1:0] arr_two = {arr_mcand, 1'b0};
   wire [ARR_STEP:0] arr_bits = {arr_mplier, arr_mprev};
@@ -76,21 +76,19 @@ module rdq_bmul_arr (
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Compression, 13 rows to 2
+  // Compression, 12 rows to 2
   // ---------------------------------------------------------------------------
   wire [ARR_CSA_W-1:0] arr_in_acc_sum = {{ARR_STEP{1'b0}}, arr_acc_sum};
   wire [ARR_CSA_W-1:0] arr_in_acc_carry = {{ARR_STEP{1'b0}}, arr_acc_carry};
   wire [ARR_CSA_W-1:0] arr_in_neg = {{(ARR_CSA_W - ARR_NEG_W) {1'b0}}, arr_neg};
 
-  // Level 1: the ten rows, the negate units and the accumulator sum
+  // Level 1: three 3:2 counters over the nine rows
   wire [ARR_CSA_W-1:0] l1_s0;
   wire [ARR_CSA_W-1:0] l1_c0;
   wire [ARR_CSA_W-1:0] l1_s1;
   wire [ARR_CSA_W-1:0] l1_c1;
   wire [ARR_CSA_W-1:0] l1_s2;
   wire [ARR_CSA_W-1:0] l1_c2;
-  wire [ARR_CSA_W-1:0] l1_s3;
-  wire [ARR_CSA_W-1:0] l1_c3;
 
   rdq_bmul_csa #(
       .CSA_W(ARR_CSA_W)
@@ -122,23 +120,12 @@ module rdq_bmul_arr (
       .csa_carry(l1_c2)
   );
 
-  rdq_bmul_csa #(
-      .CSA_W(ARR_CSA_W)
-  ) u_l1_3 (
-      .csa_a    (arr_rows[9*ARR_CSA_W+:ARR_CSA_W]),
-      .csa_b    (arr_in_neg),
-      .csa_c    (arr_in_acc_sum),
-      .csa_sum  (l1_s3),
-      .csa_carry(l1_c3)
-  );
-
-  // Levels 2 to 5: the eight level-1 vectors and the accumulator carry
+  // 8:2 counter: the six level-1 vectors, the negate units and the
+  // accumulator sum, then the accumulator carry in the last level
   wire [ARR_CSA_W-1:0] l2_s0;
   wire [ARR_CSA_W-1:0] l2_c0;
   wire [ARR_CSA_W-1:0] l2_s1;
   wire [ARR_CSA_W-1:0] l2_c1;
-  wire [ARR_CSA_W-1:0] l2_s2;
-  wire [ARR_CSA_W-1:0] l2_c2;
   wire [ARR_CSA_W-1:0] l3_s0;
   wire [ARR_CSA_W-1:0] l3_c0;
   wire [ARR_CSA_W-1:0] l3_s1;
@@ -170,16 +157,6 @@ module rdq_bmul_arr (
 
   rdq_bmul_csa #(
       .CSA_W(ARR_CSA_W)
-  ) u_l2_2 (
-      .csa_a    (l1_s3),
-      .csa_b    (l1_c3),
-      .csa_c    (arr_in_acc_carry),
-      .csa_sum  (l2_s2),
-      .csa_carry(l2_c2)
-  );
-
-  rdq_bmul_csa #(
-      .CSA_W(ARR_CSA_W)
   ) u_l3_0 (
       .csa_a    (l2_s0),
       .csa_b    (l2_c0),
@@ -192,8 +169,8 @@ module rdq_bmul_arr (
       .CSA_W(ARR_CSA_W)
   ) u_l3_1 (
       .csa_a    (l2_c1),
-      .csa_b    (l2_s2),
-      .csa_c    (l2_c2),
+      .csa_b    (arr_in_neg),
+      .csa_c    (arr_in_acc_sum),
       .csa_sum  (l3_s1),
       .csa_carry(l3_c1)
   );
@@ -208,12 +185,25 @@ module rdq_bmul_arr (
       .csa_carry(l4_c0)
   );
 
+  wire [ARR_CSA_W-1:0] l4_s1;
+  wire [ARR_CSA_W-1:0] l4_c1;
+
   rdq_bmul_csa #(
       .CSA_W(ARR_CSA_W)
-  ) u_l5_0 (
+  ) u_l4_1 (
       .csa_a    (l4_s0),
       .csa_b    (l4_c0),
       .csa_c    (l3_c1),
+      .csa_sum  (l4_s1),
+      .csa_carry(l4_c1)
+  );
+
+  rdq_bmul_csa #(
+      .CSA_W(ARR_CSA_W)
+  ) u_l5_0 (
+      .csa_a    (l4_s1),
+      .csa_b    (l4_c1),
+      .csa_c    (arr_in_acc_carry),
       .csa_sum  (l5_s0),
       .csa_carry(l5_c0)
   );
