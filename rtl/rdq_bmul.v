@@ -53,7 +53,8 @@ module rdq_bmul (
   // Widths and constants
   // ---------------------------------------------------------------------------
   localparam integer BMUL_CLS_W = 3;
-  localparam integer BMUL_STEP = 18;
+  localparam integer BMUL_ROWS = 9;
+  localparam integer BMUL_STEP = 2 * BMUL_ROWS;
   localparam integer BMUL_ITERS = 7;
   localparam integer BMUL_CNT_W = 3;
   localparam integer BMUL_MPL_W = BMUL_STEP * BMUL_ITERS;
@@ -310,7 +311,6 @@ module rdq_bmul (
   wire [RDQ_BSIG_W-1:0] bmul_arr_mcand = bmul_take_e2 ? unp0_nsig_e2 : bmul_mcand;
   wire [BMUL_MPL_W-1:0] bmul_arr_mplier = bmul_take_e2 ?
       {{(BMUL_MPL_W - RDQ_BSIG_W) {1'b0}}, unp1_nsig_e2} : bmul_mplier;
-  wire bmul_arr_mprev = ~bmul_take_e2 & bmul_mprev;
   wire [BMUL_ACC_W-1:0] bmul_arr_acc_sum = bmul_take_e2 ? BMUL_ACC_INIT : bmul_acc_sum;
   wire [BMUL_ACC_W-1:0] bmul_arr_acc_carry = bmul_take_e2 ? {BMUL_ACC_W{1'b0}} : bmul_acc_carry;
   wire bmul_arr_low_cin = ~bmul_take_e2 & bmul_low_carry;
@@ -320,10 +320,41 @@ module rdq_bmul (
   wire [BMUL_STEP-1:0] bmul_arr_low;
   wire bmul_arr_low_cout;
 
+  // Booth recoding of both sources
+  // The start selects between the recoded digits, so the recoders sit in
+  // front of the select and only one gate of it is on the array's path.
+  wire [BMUL_STEP:0] bmul_bits_e2 = {unp1_nsig_e2[BMUL_STEP-1:0], 1'b0};
+  wire [BMUL_STEP:0] bmul_bits_run = {bmul_mplier[BMUL_STEP-1:0], bmul_mprev};
+  wire [BMUL_ROWS-1:0] bmul_sel_one;
+  wire [BMUL_ROWS-1:0] bmul_sel_two;
+  wire [BMUL_ROWS-1:0] bmul_sel_neg;
+
+  genvar row;
+
+  generate
+    for (row = 0; row < BMUL_ROWS; row = row + 1) begin : g_booth
+      wire [2:0] new_bits = bmul_bits_e2[2*row+:3];
+      wire [2:0] run_bits = bmul_bits_run[2*row+:3];
+      wire new_one = new_bits[0] ^ new_bits[1];
+      wire new_two = (new_bits[2] & ~new_bits[1] & ~new_bits[0]) |
+          (~new_bits[2] & new_bits[1] & new_bits[0]);
+      wire new_neg = new_bits[2] & ~(new_bits[1] & new_bits[0]);
+      wire run_one = run_bits[0] ^ run_bits[1];
+      wire run_two = (run_bits[2] & ~run_bits[1] & ~run_bits[0]) |
+          (~run_bits[2] & run_bits[1] & run_bits[0]);
+      wire run_neg = run_bits[2] & ~(run_bits[1] & run_bits[0]);
+
+      assign bmul_sel_one[row] = bmul_take_e2 ? new_one : run_one;
+      assign bmul_sel_two[row] = bmul_take_e2 ? new_two : run_two;
+      assign bmul_sel_neg[row] = bmul_take_e2 ? new_neg : run_neg;
+    end
+  endgenerate
+
   rdq_bmul_arr u_arr (
       .arr_mcand     (bmul_arr_mcand),
-      .arr_mplier    (bmul_arr_mplier[BMUL_STEP-1:0]),
-      .arr_mprev     (bmul_arr_mprev),
+      .arr_sel_one   (bmul_sel_one),
+      .arr_sel_two   (bmul_sel_two),
+      .arr_sel_neg   (bmul_sel_neg),
       .arr_acc_sum   (bmul_arr_acc_sum),
       .arr_acc_carry (bmul_arr_acc_carry),
       .arr_low_cin   (bmul_arr_low_cin),

@@ -3,8 +3,9 @@
 // ============================================================================
 module rdq_bmul_arr (
     arr_mcand,
-    arr_mplier,
-    arr_mprev,
+    arr_sel_one,
+    arr_sel_two,
+    arr_sel_neg,
     arr_acc_sum,
     arr_acc_carry,
     arr_low_cin,
@@ -27,8 +28,9 @@ module rdq_bmul_arr (
   localparam integer ARR_NEG_W = ARR_STEP - 1;
 
   input wire [RDQ_BSIG_W-1:0] arr_mcand;
-  input wire [ARR_STEP-1:0] arr_mplier;
-  input wire arr_mprev;
+  input wire [ARR_ROWS-1:0] arr_sel_one;
+  input wire [ARR_ROWS-1:0] arr_sel_two;
+  input wire [ARR_ROWS-1:0] arr_sel_neg;
   input wire [ARR_ACC_W-1:0] arr_acc_sum;
   input wire [ARR_ACC_W-1:0] arr_acc_carry;
   input wire arr_low_cin;
@@ -48,18 +50,14 @@ module rdq_bmul_arr (
   // exact in 133 bits without any sign extension.
   wire [ARR_MAG_W-1:0] arr_one = {1'b0, arr_mcand};
   wire [ARR_MAG_W-1:0] arr_two = {arr_mcand, 1'b0};
-  wire [ARR_STEP:0] arr_bits = {arr_mplier, arr_mprev};
   wire [ARR_CSA_W*ARR_ROWS-1:0] arr_rows;
   wire [ARR_NEG_W-1:0] arr_neg;
 
   generate
     for (row = 0; row < ARR_ROWS; row = row + 1) begin : g_row
-      wire b_low = arr_bits[2*row];
-      wire b_mid = arr_bits[2*row+1];
-      wire b_high = arr_bits[2*row+2];
-      wire sel_one = b_low ^ b_mid;
-      wire sel_two = (b_high & ~b_mid & ~b_low) | (~b_high & b_mid & b_low);
-      wire neg = b_high & ~(b_mid & b_low);
+      wire sel_one = arr_sel_one[row];
+      wire sel_two = arr_sel_two[row];
+      wire neg = arr_sel_neg[row];
       wire [ARR_MAG_W-1:0] mag = ({ARR_MAG_W{sel_one}} & arr_one) | ({ARR_MAG_W{sel_two}} & arr_two);
       wire [ARR_MAG_W-1:0] pick = mag ^ {ARR_MAG_W{neg}};
       wire [ARR_ROW_W-1:0] field = {1'b1, ~neg, pick};
