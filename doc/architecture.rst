@@ -164,8 +164,8 @@ Class        Cycles after IS                             *k*
 BMUL         E1, 7 iterations                            9
 FMA          E1, 7 iterations, 3 FMA cycles              12
 DCVT         E1, 7 iterations                            9
-DMUL16       E1, multiples, 16 iterations, window        20
-DMUL34       E1, multiples, 34 iterations, window        38
+DMUL16       E1, 1 iteration, sums, 15 more, window      20
+DMUL34       E1, 1 iteration, sums, 33 more, window      38
 DDIV16       E1, normalize, 18 iterations, 3 tail        24
 DDIV34       E1, normalize, 36 iterations, 5 tail        44
 BDIV         E1, 58 iterations, 2 tail                   62
@@ -308,11 +308,12 @@ The decimal integer conversions have their own iterative datapath in
 ``rdq_bmul`` rather than the Booth array, because the array's cycles are
 taken by the product's carry-save sums and a conversion needs a different
 step. In E2 a digit shifter scales the coefficient by its exponent and splits
-integer from fraction digits, or the integer's magnitude is formed. Cycles
-t + 3 to t + 7 retire 13 bits a cycle by shift-and-add-3 (integer to BCD) or
-4 digits a cycle by multiply-by-ten (BCD to integer), and t + 8 places the
-window. The decimal fraction reaches E4 as the two-bit code of section
-10.11, and the round-up is done by the injection.
+integer from fraction digits, or the integer's magnitude is formed and its top
+nine bits are converted into three BCD digits. Cycles t + 3 to t + 7 retire
+the other 55 bits, 11 a cycle, by shift-and-add-3 (integer to BCD), or 4
+digits a cycle as one multiply by 10^4 and add (BCD to integer), and t + 8
+places the window. The decimal fraction reaches E4 as the two-bit code of
+section 10.11, and the round-up is done by the injection.
 
 The multiplier resolves its product fully before E4, so ``bmul_carry_e4`` and
 ``bmul_cin_e4`` are zero. Products whose window exponent would pass the
@@ -320,14 +321,19 @@ binary range the rounder handles are sent as 2^143 with sticky at the
 largest such exponent, and products far below the subnormal range as a round
 bit and sticky, so the round position always lies inside the window.
 
-``rdq_dmul`` precomputes the multiplicand multiples in one cycle, retires one
-multiplier digit per cycle into a decimal carry-save accumulator for exactly
-16 or 34 iterations, and selects the 36-digit window in one cycle from the
-operands' leading-zero counts. The lowest accumulator digit is final each
-cycle and is shifted into a low register for sticky. The window moves one
-digit further when the product turns out one digit shorter than the counts
-allow. The window exponent never goes below qmin - 35, so deeper products
-become sticky alone and round at qmin.
+``rdq_dmul`` retires one multiplier digit per iteration into a decimal
+carry-save accumulator for exactly 16 or 34 iterations, and selects the
+36-digit window in one cycle from the operands' leading-zero counts. The
+multiplicand multiples are precomputed. The carry-free ones (two, four, five
+and eight times) are formed in E2, where the first iteration adds the
+multiple of digit 0 as the sum of at most two of them, position by position.
+The multiples that need a carry-propagate add (three, six, seven and nine
+times) are formed in the next cycle, and the other 15 or 33 iterations follow
+it. The lowest accumulator digit is final each cycle and is shifted into a
+low register for sticky. The window moves one digit further when the product
+turns out one digit shorter than the counts allow. The window exponent never
+goes below qmin - 35, so deeper products become sticky alone and round at
+qmin.
 
 8  Register file and memory queues
 ==================================
@@ -757,6 +763,9 @@ the three unpack bundles of section 10.3 and the host operand
 ``iss_host_e2``. An engine starts when ``iss_valid_e2`` is high and the
 opcode and format are its own, as listed below. The operation leaves the
 control line after E2 and comes back at E4 in its reserved cycle.
+``rdq_bmul`` decodes the same start one cycle earlier from ``iss_valid_e1``,
+``iss_opcode_e1`` and ``iss_format_e1`` and registers it with the flush
+applied, so that the select of its array inputs in E2 comes from a flop.
 
 ============  ===============================================  ==========
 Engine        Operations                                       Classes
