@@ -15,7 +15,9 @@ severity, the fix now in the architecture, and the test or run that covers it.
 Rows S1 to S4 were found in a second review of the revised plan. Rows R1 to
 R8 were found in a third review, of the plan's change that sends divide
 results through the pipeline and of the memory queue interface. Row R9 was
-found while that change was brought up at the top level.
+found while that change was brought up at the top level. Rows R10 to R14 were
+found in a fourth review, of the change that drives the retire port from a
+report register behind the report queue.
 
 .. list-table::
    :header-rows: 1
@@ -229,3 +231,50 @@ found while that change was brought up at the top level.
        the divide, so readers wait for its result.
      - ``test_top_review`` (``test_trap_discards_divide_writer``) and the
        bound assertion ``a_div_dst_pending``
+   * - R10
+     - The offer cycle of a report is stated from its commit cycle, which is
+       not visible at the ports, so the exact offer of a pipeline, illegal or
+       trap report cannot be predicted by a testbench.
+     - unmeasurable
+     - None. The commit cycle stays internal. The retire timing rule is
+       exact only for store and early-committed divide reports, whose
+       completion events are visible (the L1 accept and ``obs_dwb_fire``).
+     - ``test_top_retire`` and its port probe check order, stability and
+       the offer after those completion events, not the exact offer cycle of
+       other reports
+   * - R11
+     - A trap report had no completion cycle, because a trapping operation
+       does not commit, so the timing rule and the acknowledge rule had no
+       start for it.
+     - unmeasurable
+     - The specification states that a trap report is complete in the cycle
+       its trap is taken.
+     - ``test_top_review_retire`` (``test_trap_behind_store``,
+       ``test_trap_behind_divide``, ``test_early_ack_earliest``)
+   * - R12
+     - A trap reaching the head while all 64 report places are taken needed
+       a 65th place. As written, its report would be dropped and the host
+       would never acknowledge.
+     - hang
+     - The specification states that a trap waits at the head, as a commit
+       does, until a report place is free. The design already waited.
+     - ``test_top_review_retire`` (``test_full_queue_trap_illegal``,
+       ``test_full_queue_trap_inexact``, ``test_full_queue_trap_load_error``)
+   * - R13
+     - The architecture gave two stop points for commit, 64 reports in the
+       queue or 64 with the report register, which differ by one accepted
+       operation at the issue port.
+     - wrong capacity
+     - The queue and the register hold 64 reports together, stated once.
+     - ``test_top_review_retire`` (``test_capacity``, 82 operations
+       accepted) and ``test_top_retire`` (``test_retire_full_queue``)
+   * - R14
+     - The specification did not say how long a divide or decimal multiply
+       cancelled by a trap holds its unit, so the issue cycle of a later
+       divide or ``WRCR`` and its stall count could not be predicted.
+     - unmeasurable
+     - The specification states that a cancelled operation keeps its unit
+       and pipeline slot until its result would have been forwarded, and
+       that the next divide can be in IS in the forwarding cycle.
+     - no test checks the issue cycle after a cancelled divide yet
+       (known issue)
