@@ -5,4 +5,5 @@ rtl/checkers/rdq_iss_chk.sv
 rtl/checkers/rdq_top_chk.sv
 rtl/checkers/rdq_rf_chk.sv
 rtl/checkers/rdq_bdiv_chk.sv
+rtl/checkers/rdq_cov_chk.sv
 rtl/checkers/rdq_bind.sv

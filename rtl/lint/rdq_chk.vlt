@@ -15,3 +15,13 @@ lint_off -rule SYNCASYNCNET -file "*rtl/rdq_rst_sync.v" -match "*rst_sync_q*"
 // The binary divider's fixed latency is written as one repetition of about
 // 60 cycles, which is the property being checked.
 lint_off -rule TICKCOUNT -file "*rtl/checkers/rdq_bdiv_chk.sv"
+
+// Unread covergroup members
+// Every covergroup gets option structures and coverage functions as
+// members that nothing reads in this build.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/checkers/rdq_cov_chk.sv" -match "*'__Vint'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/checkers/rdq_cov_chk.sv" -match "*'option'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/checkers/rdq_cov_chk.sv" -match "*'type_option'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/checkers/rdq_cov_chk.sv" -match "*'covered_bins'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/checkers/rdq_cov_chk.sv" -match "*'total_bins'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/checkers/rdq_cov_chk.sv" -match "*'name'*"
