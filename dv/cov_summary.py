@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # ============================================================================
-# cov_summary.py : line and branch figures per RTL file
+# cov_summary.py : line, branch, toggle and cover point figures
 # ============================================================================
 
 import argparse
@@ -37,7 +37,7 @@ POINT = re.compile(r"^C '([^']*)' (\d+)$")
 
 
 def read_dat(path):
-    lines, arms = {}, {}
+    lines, arms, toggles, points = {}, {}, {}, {}
     for number, text in enumerate(Path(path).read_text().splitlines(), 1):
         if not text.strip() or text.startswith("#"):
             continue
@@ -47,6 +47,24 @@ def read_dat(path):
         fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:])
         count = int(match.group(2))
         name, kind = fields.get("f"), fields.get("t")
+
+        # Cover points: covergroup bins and cover properties, by name
+        if kind in ("covergroup", "user"):
+            label = fields.get("h", "")
+            if kind == "user":
+                label = f"{label} ({fields.get('o', '')})"
+            points[label] = points.get(label, 0) + count
+            continue
+
+        # Toggles: one point per bit and direction, folded per file like lines
+        if kind == "toggle":
+            if not name:
+                sys.exit(f"{path}:{number}: toggle point without a file")
+            place = (fields.get("l"), fields.get("n"), fields.get("o"))
+            file_toggles = toggles.setdefault(name, {})
+            file_toggles[place] = file_toggles.get(place, 0) + count
+            continue
+
         if not name or kind not in ("line", "branch"):
             continue
 
@@ -62,7 +80,7 @@ def read_dat(path):
             place = (int(fields["l"]), int(fields.get("n", 0)), fields.get("o", ""))
             file_arms = arms.setdefault(name, {})
             file_arms[place] = file_arms.get(place, 0) + count
-    return lines, arms
+    return lines, arms, toggles, points
 
 
 def figures(points):
@@ -95,7 +113,7 @@ def verdict(line_figure, branch_figure):
 
 
 def report(label, dat, rtl):
-    lines, branches = read_dat(dat)
+    lines, branches, _, _ = read_dat(dat)
 
     missing = [name for name in lines if name not in rtl]
     out = [f"{label}: {dat}", "",
@@ -130,7 +148,66 @@ def report(label, dat, rtl):
     if missing:
         out.append("")
         out.append("Left out of the figures, not shipped RTL: " + ", ".join(sorted(missing)))
-    return out, holes
+    return out, holes, totals
+
+
+# ----------------------------------------------------------------------------
+# Toggles
+# ----------------------------------------------------------------------------
+def toggle_report(dat, rtl):
+    _, _, toggles, _ = read_dat(dat)
+    out = ["Toggle coverage of the top-level runs, per RTL file, without a target", "",
+           f"{'File':<24} {'Toggles':>19}",
+           f"{'-' * 24} {'-' * 19}"]
+    total = [0, 0]
+    for name in rtl:
+        hit, count = figures(toggles.get(name, {}))
+        total = [total[0] + hit, total[1] + count]
+        out.append(f"{Path(name).name:<24} {hit:6}/{count:<6}{percent(hit, count)}")
+    out.append(f"{'-' * 24} {'-' * 19}")
+    out.append(f"{'All RTL':<24} {total[0]:6}/{total[1]:<6}{percent(*total)}")
+    return out, total
+
+
+# ----------------------------------------------------------------------------
+# Cover points
+# ----------------------------------------------------------------------------
+# An exclusion line is a point name and its reason. A point that cannot
+# apply is not created in the checker, so this list is normally empty.
+def read_exclusions(path):
+    exclusions = {}
+    if path is None:
+        return exclusions
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        text = line.strip()
+        if not text or text.startswith("#"):
+            continue
+        name, _, reason = text.partition(" ")
+        if not reason.strip():
+            sys.exit(f"{path}:{number}: exclusion of {name} gives no reason")
+        exclusions[name] = reason.strip()
+    return exclusions
+
+
+def cover_report(dat, exclusions):
+    _, _, _, points = read_dat(dat)
+    out = ["Cover points of the top-level runs (bin, hits)", ""]
+    zero = []
+    width = max((len(name) for name in points), default=10)
+    for name in sorted(points):
+        count = points[name]
+        note = ""
+        if name in exclusions:
+            note = f"  excluded: {exclusions[name]}"
+        elif count == 0:
+            note = "  NOT HIT"
+            zero.append(name)
+        out.append(f"{name:<{width}} {count:9}{note}")
+    stale = sorted(set(exclusions) - set(points))
+    hit = sum(1 for name, count in points.items() if count > 0)
+    out += ["", f"Cover points: {len(points)}, hit {hit}, not hit {len(zero)}, "
+            f"excluded {len(set(exclusions) & set(points))}"]
+    return out, points, zero, stale
 
 
 # ----------------------------------------------------------------------------
@@ -140,6 +217,9 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--rtl-list", required=True, type=Path)
     parser.add_argument("--out", required=True, type=Path)
+    parser.add_argument("--points", type=Path,
+                        help="data file whose cover points and toggles are reported")
+    parser.add_argument("--exclusions", type=Path)
     parser.add_argument("data", nargs="+", help="LABEL=FILE.dat")
     args = parser.parse_args()
 
@@ -151,18 +231,46 @@ def main():
     summary = [f"Line and branch coverage of the files in {args.rtl_list}, "
                f"target {TARGET:.0f}% of each", ""]
     holes = []
+    failures = []
+    totals = None
     for item in args.data:
         label, _, dat = item.partition("=")
         if not Path(dat).is_file():
             sys.exit(f"{dat} is missing, so the coverage summary cannot be written")
-        table, gaps = report(label, Path(dat), rtl)
+        table, gaps, totals = report(label, Path(dat), rtl)
         summary += table + [""]
         holes += gaps + [""]
 
-    (args.out / "summary.txt").write_text("\n".join(summary))
+    # The last data file is the merged one, and its totals are the figure.
+    line_hit, line_all, arm_hit, arm_all = totals
+    for what, hit, count in (("lines", line_hit, line_all), ("branches", arm_hit, arm_all)):
+        if not count or 100.0 * hit / count < TARGET:
+            failures.append(f"{what} of all RTL below {TARGET:.0f}%")
+
+    if args.points:
+        if not args.points.is_file():
+            sys.exit(f"{args.points} is missing, so toggles and cover points cannot be reported")
+        toggle_lines, toggle_total = toggle_report(args.points, rtl)
+        if not toggle_total[1]:
+            failures.append("no toggle point in the top-level data")
+        exclusions = read_exclusions(args.exclusions)
+        cover_lines, points, zero, stale = cover_report(args.points, exclusions)
+        if not points:
+            failures.append("no cover point in the top-level data")
+        if zero:
+            failures.append(f"{len(zero)} cover points not hit")
+        if stale:
+            failures.append("exclusions name no cover point: " + ", ".join(stale))
+        (args.out / "toggles.txt").write_text("\n".join(toggle_lines) + "\n")
+        (args.out / "cover_points.txt").write_text("\n".join(cover_lines) + "\n")
+        summary += toggle_lines + [""] + cover_lines + [""]
+
+    summary += [f"FAIL: {text}" for text in failures] or ["PASS"]
+    (args.out / "summary.txt").write_text("\n".join(summary) + "\n")
     (args.out / "holes.txt").write_text("\n".join(holes))
     print("\n".join(summary))
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())

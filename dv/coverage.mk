@@ -16,12 +16,16 @@ COV_TOP      ?= $(or $(TOP),rdq_top)
 COV_TOP_LIST ?= $(or $(TOP_LIST),rtl/rdq_top.f)
 COV_CHK_LIST ?= $(or $(CHK_LIST),rtl/rdq_chk.f)
 COV_INCLUDE  ?= $(or $(INCLUDE),rtl/include)
+COV_TOGGLE   ?= 1
 COV_PARALLEL ?= $(if $(filter -j%,$(MAKEFLAGS)),,-j$(or $(JOBS),2))
 
-# Toggle coverage is left off because the figure is lines and branches.
 # Unknown values start random, as the four-state runs start from X.
 COV_FLAGS    := --coverage-line --assert --x-assign unique --x-initial unique \
                 -I$(COV_INCLUDE) dv/coverage.vlt
+# Only the top-level build collects the cover points of the bound checkers
+# and toggles. Toggles are reported without a target, and the unit builds
+# stay without them to keep their build time.
+COV_TOP_FLAGS := $(COV_FLAGS) --coverage-user $(if $(filter 0,$(COV_TOGGLE)),,--coverage-toggle)
 COV_MAKEFILE := $(firstword $(MAKEFILE_LIST))
 COV_RUN      := timeout --kill-after=30 $(COV_TIMEOUT) $(COV_PYTHON) dv/cov_run.py
 
@@ -29,6 +33,7 @@ cov_rtl_of   = $(filter-out +% -%,$(shell grep -v '^//' $(1)))
 COV_TOP_SRCS := $(call cov_rtl_of,$(COV_TOP_LIST)) $(call cov_rtl_of,$(COV_CHK_LIST)) \
                 $(wildcard $(COV_INCLUDE)/*.vh)
 COV_DEPS     := dv/coverage.mk dv/coverage.vlt dv/cov_run.py
+COV_EXCLUSIONS := dv/cover_exclusions.txt
 
 # ----------------------------------------------------------------------------
 # Top-level build and tests
@@ -40,7 +45,7 @@ $(COV_BUILD)/top/obj/build.done: $(COV_TOP_LIST) $(COV_CHK_LIST) $(COV_TOP_SRCS)
 	@rm -f $@
 	mkdir -p $(@D)
 	$(COV_PYTHON) dv/cov_run.py build --toplevel $(COV_TOP) --build-dir $(@D) -- \
-	    $(COV_FLAGS) -f $(COV_TOP_LIST) -f $(COV_CHK_LIST) \
+	    $(COV_TOP_FLAGS) -f $(COV_TOP_LIST) -f $(COV_CHK_LIST) \
 	    || { tail -n 25 $(@D)/build.log; exit 1; }
 	touch $@
 
@@ -89,6 +94,7 @@ COV_RESULTS      := $(COV_TOP_RESULTS) $(COV_UNIT_RESULTS)
 
 coverage:
 	@$(call need_tools,verilator verilator_coverage)
+	@$(call need_file,$(COV_EXCLUSIONS))
 	@$(if $(COV_TOP_TESTS),,echo "no top-level test module (dv/tb/test_*.py) found"; exit 1)
 	@start=$$(date +%s); status=0; \
 	$(MAKE) -f $(COV_MAKEFILE) --no-print-directory -k $(COV_PARALLEL) $(COV_RESULTS) \
@@ -108,6 +114,7 @@ coverage:
 	    verilator_coverage --annotate $(COV_REPORT)/annotated --annotate-all --annotate-min 1 \
 	        $(COV_REPORT)/all.dat > $(COV_REPORT)/annotate.log && \
 	    $(COV_PYTHON) dv/cov_summary.py --rtl-list $(COV_TOP_LIST) --out $(COV_REPORT) \
+	        --points $(COV_REPORT)/top.dat --exclusions $(COV_EXCLUSIONS) \
 	        top=$(COV_REPORT)/top.dat all=$(COV_REPORT)/all.dat || status=1; \
 	else \
 	    echo "no coverage file to merge"; status=1; \
