@@ -33,7 +33,9 @@ The completion buffer, scoreboard, commit progress and queue order are also
 proved with SymbiYosys at full size (``make formal``, described in
 ``dv/formal/README.rst``). Each proved property is written as a concurrent
 assertion in the bound checker as well. Line and branch coverage is measured
-under Verilator with the same testbenches (``make coverage``).
+under Verilator with the same testbenches (``make coverage``). The same run
+counts the cover points of section 3 and reports toggle coverage per RTL
+file, the latter without a target and from the top-level tests only.
 
 Every random stream, in the unit tests and at the top, is seeded from the run
 seed (``SIM_SEED``, or ``RDQ_SEED`` when set) mixed with the test's name. CI
@@ -133,6 +135,10 @@ in ``make test``.
    * - Review cases of the divide path and the memory queues
      - ``test_top_review``
      - the tests named in rows R1 to R9 of ``doc/design_review.rst``
+   * - Cover points
+     - ``test_top_cover``
+     - directed cases for the points of section 3 that no other test
+       reaches, each checked against the model
    * - Mutants
      - ``make mutants`` (``dv/mutants/mutants.tsv``)
      - deliberate one-line faults applied to copies of the RTL, each run
@@ -141,20 +147,180 @@ in ``make test``.
 3  Cover Points
 ===============
 
-The cover points below are the ones the functional coverage will collect once
-it is added. Until then they are reached by construction in the directed
-tests named above.
+The cover points are collected by the bound checker
+``rtl/checkers/rdq_cov_chk.sv`` in every top-level test, as covergroups that
+sample on the rising edge of ``clk``. The checker reads ``rdq_top``'s own nets
+and the ports of the unit instances. Only the engine busy flags
+(``rdq_bmul``, ``rdq_dmul``, ``rdq_ddiv``, ``rdq_bdiv``), the early-commit terms
+of ``rdq_div_ec`` and the store-queue overlap vector of ``rdq_rf_mem`` are read
+inside a unit. A bin that cannot apply, such as a declet position that a
+format lacks or a rounding direction that an attribute never takes, is not
+created. ``make coverage`` prints every bin with its hit count and fails when
+a bin is at zero, unless ``dv/cover_exclusions.txt`` names it with a reason.
+That file lists no bin.
 
-* Every operand class pair (zero, subnormal, normal, infinity, quiet NaN,
-  signaling NaN, both signs) under every rounding attribute, in each format.
-* Decimal exponent difference relative to the leading-zero count: below,
-  equal, above, beyond the window.
-* Binary exponent difference 0, 1, 2 and above (both sides of the case split).
-* Result selection H0, H1 and HC, with and without a carry into digit P+1.
-* Result classes: exact, inexact, tiny, subnormal, zero by underflow, overflow,
-  fold-down.
-* Operand source at issue: register file, buffer entry, E8 forward.
-* Buffer full, report queue full, trap in every pipeline occupancy.
+A point is named ``covergroup.coverpoint.bin`` in the report. The points are
+listed below with the tests that reach them. Tests named without a module are
+in ``test_top_cover``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 18 36 22
+
+   * - Point
+     - Where
+     - Meaning
+     - Reached by
+   * - ``cg_issue.cp_<op>.<format>``
+     - issue port
+     - An operation is accepted with each legal format. Moves, ``RDCR`` and
+       ``WRCR`` ignore the format and take all eight codes (``code[0]`` to
+       ``code[7]``).
+     - ``test_every_opcode_format``
+   * - ``cg_class_<format>.cp_<op>_s<k>.<class>``
+     - E2, ``unp0`` to ``unp2`` class
+     - Source k of the operation is zero, subnormal, normal, infinity, quiet
+       NaN or signaling NaN, for every operation that reads register
+       operands in that format (``ST`` included, moves excluded because they
+       have no format). Formats are D32 and B64 (``CVTW``, ``ST``), D64,
+       D128 and B128.
+     - ``test_class_every_source``
+   * - ``cg_class_<format>.cp_<op>_s<k>_nc.declet[<n>]``
+     - E1 operands, registered to E2
+     - A finite decimal source whose lowest non-canonical declet is in
+       position n (0 to 1, 4 or 10).
+     - ``test_class_every_source``
+   * - ``cg_gap.cp_d64``, ``cp_d128`` (``below``, ``equal``, ``above``,
+       ``beyond``)
+     - E2, unpacked exponents and leading-zero counts
+     - Decimal ``ADD`` and ``SUB`` of non-zero operands: exponent
+       difference below, equal to or above the leading-zero count of the
+       operand with the larger exponent, or the right shift of Y at 36
+       digits or more.
+     - ``test_top_arith``, ``test_top_random``, ``test_top_edges``
+   * - ``cg_gap.cp_b128_sub`` (``gap0`` to ``gap2``, ``far``)
+     - E2
+     - Binary128 effective subtraction with an exponent difference of 0, 1,
+       2 or more.
+     - ``test_top_arith``, ``test_top_random``, ``test_top_edges``
+   * - ``cg_select.cp_<format>`` (``h0``, ``h1``, ``hc``),
+       ``cp_b128_near``, ``d128_carry_out``
+     - E6, ``rdq_add`` outputs
+     - The rounder's candidate for ``ADD`` and ``SUB`` (HC when a
+       subtraction has no end-around carry, H1 when ``add_cin_e6``), the
+       near and far sides of the binary case split, and a decimal128 carry
+       into the 37th window digit.
+     - ``test_top_arith``, ``test_top_corner``
+   * - ``cg_round.cp_<format>_<attribute>`` (``exact``, ``up``, ``down``)
+     - E4 align outputs carried to E8, ``rdq_rnd`` outputs
+     - ``ADD`` and ``SUB`` results that are exact, rounded away from zero
+       (up) or toward zero (down), judged by comparing the rounded result
+       with the exact value of the align bundle. RTZ has no ``up`` bin.
+     - ``test_rounding_directions``
+   * - ``cg_decimal.<format>_hc_full`` and ``cp_<format>_hc_zero.<attribute>``
+     - E2 leading-zero counts, E6 select, E8 class
+     - Full-length decimal subtraction (both coefficients have P digits)
+       that selects HC because X was the smaller operand, and its exact
+       zero under every attribute.
+     - ``test_top_corner`` (``test_hc_full_length_sub_zero_sign``),
+       ``test_hc_full_length_decimal64``
+   * - ``cg_decimal.<format>_carry_qmax_overflow``
+     - E8 flags and the exact value
+     - A decimal sum whose exact value is below 10^P x 10^qmax overflows
+       only because rounding carried into digit P+1.
+     - ``test_top_corner`` (``test_carry_top_exponent_vs_foldown``)
+   * - ``cg_decimal.<format>_carry_to_qmax``
+     - E8
+     - The same carry one exponent lower lands at qmax with coefficient
+       10^(P-1) and stays finite.
+     - ``test_top_corner`` (``test_carry_top_exponent_vs_foldown``)
+   * - ``cg_decimal.<format>_foldown``
+     - E6 preferred exponent carried to E8
+     - An exact result whose preferred exponent is above qmax is folded
+       down to qmax without a flag.
+     - ``test_top_corner`` (``test_foldown_clamp``)
+   * - ``cg_result.cp_<format>`` (``exact``, ``inexact``, ``underflow``,
+       ``underflow_zero``, ``overflow``)
+     - E8 flags, class and packed result, by result format (``CVTN`` gives
+       D32, D64 and B64)
+     - Result classes of arithmetic, multiply, divide, scaleB, quantize and
+       narrowing: exact, inexact, tiny and inexact (gradual underflow),
+       zero by underflow, overflow.
+     - ``test_result_classes``
+   * - ``cg_result.cp_b64``, ``cp_b128`` (``tiny_min_normal``,
+       ``not_tiny_after_rounding``)
+     - E8
+     - A binary result rounded to 2^emin that is still tiny after rounding
+       (UF raised), and one that RUP or RDN rounded up to 2^emin and that is
+       not tiny after rounding (NX alone).
+     - ``test_result_classes``
+   * - ``cg_fma.cp_cancel_subnormal`` (``exact``, ``inexact``)
+     - E2 addend class, E8 packed result
+     - Binary128 ``FMA`` with a normal addend whose result is subnormal, so
+       the product and the addend cancelled.
+     - ``test_top_mul`` (``test_fma_cancel_subnormal``)
+   * - ``cg_trap.cp_cause`` (``nv``, ``dz``, ``of``, ``uf``, ``nx``, ``ill``,
+       ``lderr``)
+     - retire port
+     - A trap report of each cause, so each trap enable is taken.
+     - ``test_top_trap``, ``test_top_mem`` (``test_mem_errors``),
+       ``test_early_commit_enables``
+   * - ``cg_trap.load_outstanding``, ``store_waiting``, ``<engine>_busy``
+     - ``iss_flush``, memory port, engine busy flags
+     - A trap taken while a load is outstanding, while a committed store is
+       offered and ``mreq_ready`` is low, and while ``rdq_bmul``,
+       ``rdq_dmul``, ``rdq_ddiv`` or ``rdq_bdiv`` is busy.
+     - ``test_trap_context``
+   * - ``cg_trap.stage_e1`` to ``stage_e8``
+     - ``iss_flush``, ``iss_valid_e1`` to ``iss_valid_e8``
+     - A trap taken with each pipeline stage occupied.
+     - ``test_trap_context``
+   * - ``cg_early.cp_div_<enable>``, ``cp_sqrt_<enable>`` (``taken``,
+       ``refused``)
+     - ``div_ec_valid``, ``div_ec_ok``, the flags that ``rdq_div_ec`` found
+       possible, the enables
+     - Early commit taken while the enable is set, and refused because of
+       that enable. A square root has no ``refused`` bin for DZ, OF and UF.
+     - ``test_early_commit_enables``
+   * - ``cg_queues.cb_full_behind_divide``
+     - E1, early-commit decision, ``obs_is_fire``, ``obs_dwb_fire``
+     - Fifteen operations issue behind a divide refused early commit before
+       it finishes, so the completion buffer is full.
+     - ``test_full_buffer_behind_divide``
+   * - ``cg_queues.cb_and_rq_full``
+     - ``obs_is_fire`` and the retire port
+     - With no trap since reset, 80 operations issued and not reported, so
+       the completion buffer and the report queue are both full.
+     - ``test_full_buffer_and_report_queue``
+   * - ``cg_queues.lq_full``, ``sq_full``
+     - ``rf_lq_full``, ``rf_sq_full``
+     - Load queue and store queue full.
+     - ``test_memory_queues_full``
+   * - ``cg_queues.eight_loads``, ``eight_loads_out_of_order``
+     - memory port
+     - Eight loads outstanding, and a response to a load that is not the
+       oldest outstanding one while eight are outstanding.
+     - ``test_memory_queues_full``, ``test_top_mem`` (``test_eight_loads``)
+   * - ``cg_queues.load_behind_store``
+     - ``iss_ld_alloc``, ``rdq_rf_mem`` overlap vector
+     - A load enters the load queue while an older store to overlapping
+       bytes waits in the store queue.
+     - ``test_memory_queues_full``, ``test_top_mem`` (``test_mem_overlap``)
+   * - ``cg_reset.<engine>_busy``, ``loads_outstanding``
+     - ``rst_n`` and the state one edge before it falls
+     - Reset asserted while each engine is busy and while loads are
+       outstanding.
+     - ``test_reset_engines_busy``
+   * - ``cg_reset.first_cycle_issue``, ``first_cycle_load``
+     - issue port after reset
+     - An operation, and a load, accepted in the first cycle that
+       ``issue_ready`` is high after reset.
+     - ``test_reset_engines_busy``, ``test_top_mem``
+       (``test_mem_first_cycle``)
+
+The operand source at issue (register file, buffer entry, E8 forward) is
+decided inside ``rdq_iss`` and is not visible at its ports, so it is not
+collected. The forwarding distances are exercised by ``test_top_ordering``.
 
 4  Engine, Memory and Operation Tests
 =====================================
