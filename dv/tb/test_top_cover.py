@@ -194,6 +194,32 @@ async def test_rounding_directions(dut):
 
 
 # ----------------------------------------------------------------------------
+# Exponent gaps
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def test_exponent_gaps(dut):
+    """Decimal sums with the exponent gap below, at and above the leading
+    zeros of the larger-exponent operand and past the window, and binary
+    differences with gaps of 0, 1, 2 and more."""
+    cases = []
+    for fmt, form in ((FMT.D64, D64), (FMT.D128, D128)):
+        lead = form.digits - 5
+        for gap in (2, lead, lead + 3, lead + 40):
+            a = decimal_finite(form, 0, 12345, 10)
+            b = decimal_finite(form, 1, 678, 10 - gap)
+            cases += [Case(OP.ADD, fmt, attribute, a, b, f"gap {gap}") for attribute in EVERY_MODE[:2]]
+            cases.append(Case(OP.SUB, fmt, EVERY_MODE[2], b, a, f"gap {gap} swapped"))
+    for gap in (0, 1, 2, 7):
+        a = b128(Fraction(3, 2) * 2 ** 20)
+        b = b128(Fraction(5, 4) * Fraction(2) ** (20 - gap))
+        cases += [Case(OP.SUB, FMT.B128, attribute, a, b, f"gap {gap}") for attribute in EVERY_MODE[:2]]
+        cases.append(Case(OP.ADD, FMT.B128, EVERY_MODE[3], negate(b, 128), a, f"gap {gap} as add"))
+    bench = await open_bench(dut, "test_exponent_gaps", ready=0.9)
+    await bench.run(case_program(cases))
+    await bench.finish()
+
+
+# ----------------------------------------------------------------------------
 # Decimal subtraction through HC
 # ----------------------------------------------------------------------------
 @cocotb.test()
