@@ -197,12 +197,12 @@ in ``test_top_cover``.
        difference below, equal to or above the leading-zero count of the
        operand with the larger exponent, or the right shift of Y at 36
        digits or more.
-     - ``test_top_arith``, ``test_top_random``, ``test_top_edges``
+     - ``test_exponent_gaps``
    * - ``cg_gap.cp_b128_sub`` (``gap0`` to ``gap2``, ``far``)
      - E2
      - Binary128 effective subtraction with an exponent difference of 0, 1,
        2 or more.
-     - ``test_top_arith``, ``test_top_random``, ``test_top_edges``
+     - ``test_exponent_gaps``
    * - ``cg_select.cp_<format>`` (``h0``, ``h1``, ``hc``),
        ``cp_b128_near``, ``d128_carry_out``
      - E6, ``rdq_add`` outputs
@@ -210,7 +210,7 @@ in ``test_top_cover``.
        subtraction has no end-around carry, H1 when ``add_cin_e6``), the
        near and far sides of the binary case split, and a decimal128 carry
        into the 37th window digit.
-     - ``test_top_arith``, ``test_top_corner``
+     - ``test_exponent_gaps``, ``test_top_corner``
    * - ``cg_round.cp_<format>_<attribute>`` (``exact``, ``up``, ``down``)
      - E4 align outputs carried to E8, ``rdq_rnd`` outputs
      - ``ADD`` and ``SUB`` results that are exact, rounded away from zero
