@@ -228,17 +228,17 @@ in ``test_top_cover``.
      - E8 flags and the exact value
      - A decimal sum whose exact value is below 10^P x 10^qmax overflows
        only because rounding carried into digit P+1.
-     - ``test_top_corner`` (``test_carry_top_exponent_vs_foldown``)
+     - ``test_top_corner``, ``test_top_edges``
    * - ``cg_decimal.<format>_carry_to_qmax``
      - E8
      - The same carry one exponent lower lands at qmax with coefficient
        10^(P-1) and stays finite.
-     - ``test_top_corner`` (``test_carry_top_exponent_vs_foldown``)
+     - ``test_top_corner``, ``test_top_edges``
    * - ``cg_decimal.<format>_foldown``
      - E6 preferred exponent carried to E8
      - An exact result whose preferred exponent is above qmax is folded
        down to qmax without a flag.
-     - ``test_top_corner`` (``test_foldown_clamp``)
+     - ``test_top_corner``, ``test_top_mul``, ``test_top_ops``
    * - ``cg_result.cp_<format>`` (``exact``, ``inexact``, ``underflow``,
        ``underflow_zero``, ``overflow``)
      - E8 flags, class and packed result, by result format (``CVTN`` gives
@@ -258,13 +258,12 @@ in ``test_top_cover``.
      - E2 addend class, E8 packed result
      - Binary128 ``FMA`` with a normal addend whose result is subnormal, so
        the product and the addend cancelled.
-     - ``test_top_mul`` (``test_fma_cancel_subnormal``)
+     - ``test_top_mul``
    * - ``cg_trap.cp_cause`` (``nv``, ``dz``, ``of``, ``uf``, ``nx``, ``ill``,
        ``lderr``)
      - retire port
      - A trap report of each cause, so each trap enable is taken.
-     - ``test_top_trap``, ``test_top_mem`` (``test_mem_errors``),
-       ``test_early_commit_enables``
+     - ``test_top_trap`` (all but ``lderr``), ``test_top_mem``
    * - ``cg_trap.load_outstanding``, ``store_waiting``, ``<engine>_busy``
      - ``iss_flush``, memory port, engine busy flags
      - A trap taken while a load is outstanding, while a committed store is
@@ -274,14 +273,14 @@ in ``test_top_cover``.
    * - ``cg_trap.stage_e1`` to ``stage_e8``
      - ``iss_flush``, ``iss_valid_e1`` to ``iss_valid_e8``
      - A trap taken with each pipeline stage occupied.
-     - ``test_trap_context``
+     - ``test_trap_context``, ``test_top_mem``
    * - ``cg_early.cp_div_<enable>``, ``cp_sqrt_<enable>`` (``taken``,
        ``refused``)
      - ``div_ec_valid``, ``div_ec_ok``, the flags that ``rdq_div_ec`` found
        possible, the enables
      - Early commit taken while the enable is set, and refused because of
        that enable. A square root has no ``refused`` bin for DZ, OF and UF.
-     - ``test_early_commit_enables``
+     - ``test_early_commit_enables``, ``test_top_early_ack``
    * - ``cg_queues.cb_full_behind_divide``
      - E1, early-commit decision, ``obs_is_fire``, ``obs_dwb_fire``
      - Fifteen operations issue behind a divide refused early commit before
@@ -291,7 +290,7 @@ in ``test_top_cover``.
      - ``obs_is_fire`` and the retire port
      - With no trap since reset, 80 operations issued and not reported, so
        the completion buffer and the report queue are both full.
-     - ``test_full_buffer_and_report_queue``
+     - ``test_full_buffer_and_report_queue``, ``test_top_ordering``
    * - ``cg_queues.lq_full``, ``sq_full``
      - ``rf_lq_full``, ``rf_sq_full``
      - Load queue and store queue full.
@@ -309,8 +308,9 @@ in ``test_top_cover``.
    * - ``cg_reset.<engine>_busy``, ``loads_outstanding``
      - ``rst_n`` and the state one edge before it falls
      - Reset asserted while each engine is busy and while loads are
-       outstanding.
-     - ``test_reset_engines_busy``
+       outstanding. The first reset of a run is not counted, because the
+       state before it is only the simulator's start value.
+     - ``test_reset_engines_busy``, ``test_top_reset``
    * - ``cg_reset.first_cycle_issue``, ``first_cycle_load``
      - issue port after reset
      - An operation, and a load, accepted in the first cycle that

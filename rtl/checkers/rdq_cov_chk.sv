@@ -1097,14 +1097,28 @@ module rdq_cov_chk (
   // Reset
   // ==========================================================================
   // rst_n drops between edges, so the state one edge earlier is kept in
-  // flops that the reset does not clear.
+  // flops that the reset does not clear. Before the first reset has been
+  // released that state is only the simulator's start value, so a reset
+  // counts once a reset has been applied and released. These two flags
+  // start at 0 on purpose, which only this checker may rely on.
   logic raw_prev_q;
   logic [4:0] busy_prev_q;
+  logic run_seen_q;
   always_ff @(posedge clk) begin
     raw_prev_q  <= raw_rst_n;
     busy_prev_q <= {loads_out, bdiv_busy, ddiv_busy, dmul_busy, bmul_busy};
   end
-  wire  reset_fall = raw_prev_q && !raw_rst_n;
+
+  logic reset_seen_q;
+  initial begin
+    reset_seen_q = 1'b0;
+    run_seen_q   = 1'b0;
+  end
+  always @(posedge clk) begin
+    if (!raw_rst_n) reset_seen_q <= 1'b1;
+    if (reset_seen_q && rst_n && raw_rst_n) run_seen_q <= 1'b1;
+  end
+  wire  reset_fall = run_seen_q && raw_prev_q && !raw_rst_n;
 
   // First cycle in which issue_ready is high after a reset
   logic fresh_q;
