@@ -310,7 +310,7 @@ in ``test_top_cover``.
      - Reset asserted while each engine is busy and while loads are
        outstanding. The first reset of a run is not counted, because the
        state before it is only the simulator's start value.
-     - ``test_reset_engines_busy``, ``test_top_reset``
+     - ``test_reset_engines_busy``
    * - ``cg_reset.first_cycle_issue``, ``first_cycle_load``
      - issue port after reset
      - An operation, and a load, accepted in the first cycle that
