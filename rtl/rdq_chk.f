@@ -6,4 +6,5 @@ rtl/checkers/rdq_iss_eng_chk.sv
 rtl/checkers/rdq_top_chk.sv
 rtl/checkers/rdq_rf_chk.sv
 rtl/checkers/rdq_bdiv_chk.sv
+rtl/checkers/rdq_cov_chk.sv
 rtl/checkers/rdq_bind.sv
