@@ -8,6 +8,7 @@ import os
 import sys
 from pathlib import Path
 
+import cocotb_tools.runner as runner_module
 from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parents[1]
@@ -17,6 +18,9 @@ ROOT = Path(__file__).resolve().parents[1]
 # Build
 # ----------------------------------------------------------------------------
 def build(args):
+    # The top's model is the longest build of a CI run, so its C++ compile
+    # takes every core this process may use rather than the runner's four.
+    runner_module.MAX_PARALLEL_BUILD_JOBS = len(os.sched_getaffinity(0))
     runner = get_runner("verilator")
     runner.build(
         build_args=args.arguments,

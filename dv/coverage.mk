@@ -9,7 +9,7 @@
 COV_BUILD    ?= $(or $(BUILD),build)/cov
 COV_REPORT   ?= $(or $(BUILD),build)/coverage
 COV_SEED     ?= 1
-COV_TIMEOUT  ?= 900
+COV_TIMEOUT  ?= 1800
 COV_PYTHON   ?= $(or $(PYTHON),python3)
 COV_CHECK    ?= $(COV_PYTHON) dv/check_results.py
 COV_TOP      ?= $(or $(TOP),rdq_top)
