@@ -530,7 +530,7 @@ module rdq_top (
   // --------------------------------------------------------------------------
   rdq_bmul u_bmul (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (rst_sync_n),
       .iss_valid_e1      (iss_valid_e1),
       .iss_opcode_e1     (iss_opcode_e1),
       .iss_format_e1     (iss_format_e1),
@@ -577,7 +577,7 @@ module rdq_top (
 
   rdq_dmul u_dmul (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (rst_sync_n),
       .iss_valid_e2      (iss_valid_e2),
       .iss_opcode_e2     (iss_opcode_e2),
       .iss_format_e2     (iss_format_e2),
@@ -622,7 +622,7 @@ module rdq_top (
 
   rdq_div u_div (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (rst_sync_n),
       .iss_valid_e2     (iss_valid_e2),
       .iss_opcode_e2    (iss_opcode_e2),
       .iss_format_e2    (iss_format_e2),
