@@ -1,0 +1,104 @@
+# ============================================================================
+# pnr.mk : gatesyn and laypnr place and route, unit by unit
+# ============================================================================
+
+# ----------------------------------------------------------------------------
+# Runs
+# ----------------------------------------------------------------------------
+# rdq_iss passes 40,000 cells, so its submodules are placed and routed
+# apart, and UNIT=rdq_iss runs them all. Every other unit is one run.
+PNR_ISS_PARTS := rdq_iss_cb rdq_iss_rq rdq_iss_ctl rdq_iss_sb rdq_iss_iq \
+                 rdq_iss_slot rdq_iss_div rdq_iss_dec rdq_iss_cr
+PNR_ALL_RUNS  := $(PNR_ISS_PARTS) rdq_rf rdq_unp rdq_aln rdq_add rdq_rnd rdq_pak \
+                 rdq_bmul rdq_dmul rdq_div
+PNR_RUNS      := $(if $(UNIT),$(if $(filter rdq_iss,$(UNIT)),$(PNR_ISS_PARTS),$(UNIT)),$(PNR_ALL_RUNS))
+
+# File list of a run: rtl/<unit>.f, or that of rdq_iss for its parts.
+# PNR_LIST_<run> overrides it, for example with a list in the build folder.
+pnr_list = $(or $(PNR_LIST_$(1)),$(if $(filter rdq_iss_%,$(1)),rtl/rdq_iss.f,rtl/$(1).f))
+
+# ----------------------------------------------------------------------------
+# Settings
+# ----------------------------------------------------------------------------
+PNR_DIR        = $(or $(BUILD),build)/pnr
+PNR_CONFIG    := syn/config.mk
+PNR_SDC       := syn/rdq_unit.sdc
+PNR_REPORT    := syn/pnr_report.py
+PNR_TOOL      := laypnr
+PNR_CORES     ?= 2
+PNR_JOBS      ?= 2
+PNR_TIMEOUT   ?= 5400
+PNR_PLATFORM  := asap7
+
+# Results of the flow for run $(1)
+pnr_work    = $(CURDIR)/$(PNR_DIR)/$(1)
+pnr_results = $(call pnr_work,$(1))/results/$(PNR_PLATFORM)/$(1)/base
+pnr_logs    = $(call pnr_work,$(1))/logs/$(PNR_PLATFORM)/$(1)/base
+
+# ----------------------------------------------------------------------------
+# Run
+# ----------------------------------------------------------------------------
+# Synthesis runs with the unit's own constraints. Its setup verdict is kept
+# in synth/summary.txt but does not stop the layout, whose reports decide.
+# The flow gets the netlist ready made, and -o keeps its own synthesis
+# from running. Both netlists are copied beside the flow's folders as
+# <run>_synth.v and <run>_route.v.
+define pnr_run
+	@command -v $(PNR_TOOL) >/dev/null || \
+	    { echo "$(PNR_TOOL) is not installed, so place and route cannot run"; exit 1; }
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set, so place and route cannot run"; exit 1; }
+	@test -f $(call pnr_list,$(1)) || \
+	    { echo "$(call pnr_list,$(1)) is missing: give PNR_LIST_$(1)=FILE"; exit 1; }
+	rm -rf $(PNR_DIR)/$(1)
+	mkdir -p $(PNR_DIR)/$(1)
+	date +%s > $(PNR_DIR)/$(1)/start_time
+	status=0; \
+	DESIGN_NAME=$(1) timeout $(SYNTH_TIMEOUT) $(SYNTH_TOOL) $(SYNTH_SCRIPT) \
+	    -top $(1) -out $(PNR_DIR)/$(1)/synth -sdc $(PNR_SDC) \
+	    -libs "$(SYNTH_LIBS)" -lefs "$(SYNTH_LEFS)" -wire_rc $(SYNTH_WIRE_RC) \
+	    -dont_use "$(SYNTH_DONT_USE)" -tie_high "$(SYNTH_TIE_HIGH)" -tie_low "$(SYNTH_TIE_LOW)" \
+	    -threads $(PNR_CORES) -effort $(SYNTH_EFFORT) -goal $(SYNTH_GOAL) \
+	    -f $(call pnr_list,$(1)) > $(PNR_DIR)/$(1)/synth.log 2>&1 || status=$$?; \
+	if [ ! -s $(PNR_DIR)/$(1)/synth/$(1).v ] || [ ! -s $(PNR_DIR)/$(1)/synth/summary.txt ]; then \
+	    echo "synthesis of $(1) gave no netlist, see $(PNR_DIR)/$(1)/synth.log"; exit 1; \
+	fi; \
+	if [ $$status -ne 0 ]; then echo "synthesis of $(1) ended with $$status, layout goes on"; fi
+	mkdir -p $(call pnr_results,$(1))
+	cp -p $(PNR_DIR)/$(1)/synth/$(1).v $(call pnr_results,$(1))/1_2_yosys.v
+	cp -p $(PNR_SDC) $(call pnr_results,$(1))/1_2_yosys.sdc
+	cp -p $(PNR_DIR)/$(1)/synth/$(1).v $(PNR_DIR)/$(1)/$(1)_synth.v
+	MAKEFLAGS= timeout $(PNR_TIMEOUT) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) UNIT=$(1) \
+	    WORK_HOME=$(call pnr_work,$(1)) \
+	    OPENROAD_EXE=$$(command -v $(PNR_TOOL)) NUM_CORES=$(PNR_CORES) \
+	    SYNTH_NETLIST_FILES=$(call pnr_results,$(1))/1_2_yosys.v \
+	    -o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc \
+	    $(call pnr_logs,$(1))/6_report.log $(call pnr_results,$(1))/6_final.v \
+	    > $(PNR_DIR)/$(1)/flow.log 2>&1 || \
+	    { echo "the flow stopped on $(1), see $(PNR_DIR)/$(1)/flow.log"; exit 1; }
+	cp -p $(call pnr_results,$(1))/6_final.v $(PNR_DIR)/$(1)/$(1)_route.v
+	echo $$(( $$(date +%s) - $$(cat $(PNR_DIR)/$(1)/start_time) )) > $(PNR_DIR)/$(1)/seconds
+endef
+
+# ----------------------------------------------------------------------------
+# Targets
+# ----------------------------------------------------------------------------
+# A run that stops leaves no summary, which the report counts as a failure,
+# so the other runs go on and the report still covers every run.
+PNR_DONE := $(foreach run,$(PNR_RUNS),$(PNR_DIR)/$(run)/done)
+
+$(PNR_DIR)/%/done: FORCE
+	@rm -f $@
+	$(call pnr_run,$*)
+	touch $@
+
+.PHONY: pnr pnr-report
+
+pnr:
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(PNR_DONE) || status=1; \
+	$(PYTHON) $(PNR_REPORT) --build $(PNR_DIR) $(PNR_RUNS) || status=1; \
+	exit $$status
+
+pnr-report:
+	$(PYTHON) $(PNR_REPORT) --build $(PNR_DIR) $(PNR_RUNS)
