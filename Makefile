@@ -26,6 +26,7 @@ CHECK         := $(PYTHON) dv/check_results.py
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 # ----------------------------------------------------------------------------
 # Helpers

@@ -1,0 +1,40 @@
+# ============================================================================
+# config.mk : layout settings of one unit, ASAP7
+# ============================================================================
+
+LAYOUT_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+# UNIT names the top of the run, and SYNTH_NETLIST_FILES its netlist.
+export PLATFORM        = asap7
+export DESIGN_NAME     = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+export VERILOG_FILES   = $(SYNTH_NETLIST_FILES)
+export SDC_FILE        = $(LAYOUT_DIR)/rdq_unit.sdc
+
+# ----------------------------------------------------------------------------
+# Corners
+# ----------------------------------------------------------------------------
+export CORNER          = WC
+export CORNERS         = WC BC
+export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement
+# ----------------------------------------------------------------------------
+export CORE_UTILIZATION  ?= 45
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
+export PLACE_DENSITY     ?= 0.60
+
+# ----------------------------------------------------------------------------
+# Hooks
+# ----------------------------------------------------------------------------
+export POST_RESIZE_TCL                   = $(LAYOUT_DIR)/pnr_reset.tcl
+export PRE_DETAIL_PLACE_TCL              = $(LAYOUT_DIR)/pnr_reset.tcl
+export PRE_REPAIR_TIMING_POST_PLACE_TCL  = $(LAYOUT_DIR)/pnr_reset.tcl
+export PRE_CTS_TCL                       = $(LAYOUT_DIR)/pnr_reset.tcl
+export POST_FINAL_REPORT_TCL             = $(LAYOUT_DIR)/pnr_summary.tcl

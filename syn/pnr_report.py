@@ -1,0 +1,121 @@
+#!/usr/bin/env python3
+# ============================================================================
+# pnr_report.py : one line per placed and routed unit
+# ============================================================================
+"""Print the figures of each layout run and fail on any miss.
+
+A run passes when every net is routed, the router left no violation and
+no setup or hold slack is negative at either corner. A missing summary, a
+missing figure or a line that does not parse fails the run.
+"""
+
+import argparse
+import pathlib
+import sys
+
+PLATFORM = "asap7"
+CORNERS = ("WC", "BC")
+COUNTS = ("cells", "drc", "unrouted")
+FIGURES = ("area_um2",) + tuple(
+    f"{kind}_{figure}_{corner}"
+    for corner in CORNERS
+    for kind in ("setup", "hold")
+    for figure in ("wns", "tns")
+)
+
+
+def summary_path(build, run):
+    return build / run / "reports" / PLATFORM / run / "base" / "rdq_summary.txt"
+
+
+def read_summary(path):
+    """Return the figures of one summary, or raise ValueError."""
+    if not path.is_file():
+        raise ValueError(f"no summary at {path}")
+    values = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip():
+            continue
+        words = line.split()
+        if len(words) != 2:
+            raise ValueError(f"{path}:{number} does not parse: {line!r}")
+        values[words[0]] = words[1]
+
+    figures = {}
+    for name in COUNTS:
+        if name not in values:
+            raise ValueError(f"{path} has no {name}")
+        try:
+            figures[name] = int(values[name])
+        except ValueError:
+            raise ValueError(f"{path}: {name} is {values[name]!r}") from None
+    for name in FIGURES:
+        if name not in values:
+            raise ValueError(f"{path} has no {name}")
+        try:
+            figures[name] = float(values[name])
+        except ValueError:
+            raise ValueError(f"{path}: {name} is {values[name]!r}") from None
+    return figures
+
+
+def misses(figures):
+    found = []
+    if figures["unrouted"]:
+        found.append("unrouted")
+    if figures["drc"]:
+        found.append("drc")
+    for corner in CORNERS:
+        for kind in ("setup", "hold"):
+            if figures[f"{kind}_wns_{corner}"] < 0:
+                found.append(f"{kind} {corner}")
+    return found
+
+
+def seconds_of(build, run):
+    path = build / run / "seconds"
+    try:
+        return int(path.read_text().split()[0])
+    except (OSError, ValueError, IndexError):
+        return None
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--build", type=pathlib.Path, required=True,
+                        help="folder that holds one folder per run")
+    parser.add_argument("runs", nargs="+", help="run names, such as rdq_add")
+    args = parser.parse_args()
+
+    header = (f"{'run':<14} {'cells':>7} {'area_um2':>10} "
+              + " ".join(f"{kind + '_' + corner:>17}" for corner in CORNERS
+                         for kind in ("setup", "hold"))
+              + f" {'drc':>5} {'unrouted':>8} {'min':>5}  result")
+    print(header)
+    print(" " * 33 + "  ".join(["      wns/tns ps"] * 4))
+
+    failed = 0
+    for run in args.runs:
+        try:
+            figures = read_summary(summary_path(args.build, run))
+        except ValueError as error:
+            failed += 1
+            print(f"{run:<14} FAIL: {error}")
+            continue
+        slacks = " ".join(
+            f"{figures[f'{kind}_wns_{corner}']:>8.1f}/{figures[f'{kind}_tns_{corner}']:<8.1f}"
+            for corner in CORNERS for kind in ("setup", "hold"))
+        seconds = seconds_of(args.build, run)
+        minutes = f"{seconds / 60:.0f}" if seconds is not None else "-"
+        found = misses(figures)
+        result = "pass" if not found else "FAIL: " + ", ".join(found)
+        failed += bool(found)
+        print(f"{run:<14} {figures['cells']:>7} {figures['area_um2']:>10.1f} {slacks} "
+              f"{figures['drc']:>5} {figures['unrouted']:>8} {minutes:>5}  {result}")
+
+    print(f"{len(args.runs) - failed} of {len(args.runs)} runs pass")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
