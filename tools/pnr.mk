@@ -41,7 +41,8 @@ pnr_logs    = $(call pnr_work,$(1))/logs/$(PNR_PLATFORM)/$(1)/base
 # Synthesis runs with the unit's own constraints. Its setup verdict is kept
 # in synth/summary.txt but does not stop the layout, whose reports decide.
 # The flow gets the netlist ready made, and -o keeps its own synthesis
-# from running. Both netlists are copied beside the flow's folders as
+# from running. The floorplan hook tools/pnr_align.tcl has the virtual
+# clock of the port budgets follow the latency of the unit's clock tree. Both netlists are copied beside the flow's folders as
 # <run>_synth.v and <run>_route.v.
 define pnr_run
 	@command -v $(PNR_TOOL) >/dev/null || \
@@ -69,7 +70,7 @@ define pnr_run
 	cp -p $(PNR_DIR)/$(1)/synth/$(1).v $(PNR_DIR)/$(1)/$(1)_synth.v
 	MAKEFLAGS= timeout $(PNR_TIMEOUT) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) UNIT=$(1) \
-	    WORK_HOME=$(call pnr_work,$(1)) \
+	    WORK_HOME=$(call pnr_work,$(1)) POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_align.tcl \
 	    OPENROAD_EXE=$$(command -v $(PNR_TOOL)) NUM_CORES=$(PNR_CORES) \
 	    SYNTH_NETLIST_FILES=$(call pnr_results,$(1))/1_2_yosys.v \
 	    -o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc \
@@ -102,3 +103,35 @@ pnr:
 
 pnr-report:
 	$(PYTHON) $(PNR_REPORT) --build $(PNR_DIR) $(PNR_RUNS)
+
+# ----------------------------------------------------------------------------
+# Budgets of the issue unit's parts
+# ----------------------------------------------------------------------------
+# gatesyn keeps the parts of rdq_iss with the ports of their text, and
+# OpenSTA measures the times at those ports with the budgets of rdq_iss.
+# The rows are written into syn/rdq_unit.sdc.
+PNR_BUDGET_DIR = $(PNR_DIR)/rdq_iss_budgets
+
+.PHONY: pnr-budgets
+
+pnr-budgets:
+	@command -v sta >/dev/null || { echo "sta is not installed, so the budgets cannot be measured"; exit 1; }
+	@test -f $(call pnr_list,rdq_iss) || \
+	    { echo "$(call pnr_list,rdq_iss) is missing: give PNR_LIST_rdq_iss=FILE"; exit 1; }
+	rm -rf $(PNR_BUDGET_DIR)
+	mkdir -p $(PNR_BUDGET_DIR)
+	status=0; \
+	DESIGN_NAME=rdq_iss timeout $(SYNTH_TIMEOUT) $(SYNTH_TOOL) $(SYNTH_SCRIPT) \
+	    -top rdq_iss -out $(PNR_BUDGET_DIR) -sdc $(PNR_SDC) \
+	    -libs "$(SYNTH_LIBS)" -lefs "$(SYNTH_LEFS)" -wire_rc $(SYNTH_WIRE_RC) \
+	    -dont_use "$(SYNTH_DONT_USE)" -tie_high "$(SYNTH_TIE_HIGH)" -tie_low "$(SYNTH_TIE_LOW)" \
+	    -threads $(PNR_CORES) -effort $(SYNTH_EFFORT) -goal $(SYNTH_GOAL) \
+	    -keep "$(PNR_ISS_PARTS)" -keep_mode -ports \
+	    -f $(call pnr_list,rdq_iss) > $(PNR_BUDGET_DIR)/synth.log 2>&1 || status=$$?; \
+	test -s $(PNR_BUDGET_DIR)/rdq_iss.v || \
+	    { echo "synthesis of rdq_iss gave no netlist, see $(PNR_BUDGET_DIR)/synth.log"; exit 1; }; \
+	if [ $$status -ne 0 ]; then echo "synthesis of rdq_iss ended with $$status, budgets are still measured"; fi
+	LIBS="$(SYNTH_LIBS)" NETLIST=$(PNR_BUDGET_DIR)/rdq_iss.v SDC=$(PNR_SDC) \
+	    sta -no_splash -exit syn/iss_budgets.tcl > $(PNR_BUDGET_DIR)/budgets.log 2>&1 || \
+	    { echo "the budget measure failed, see $(PNR_BUDGET_DIR)/budgets.log"; exit 1; }
+	tail -1 $(PNR_BUDGET_DIR)/budgets.log

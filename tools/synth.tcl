@@ -18,6 +18,7 @@ array set option {
     -tie_high   ""
     -tie_low    ""
     -keep       ""
+    -keep_mode  -across
     -threads    1
     -effort     medium
     -goal       balanced
@@ -161,7 +162,7 @@ if {$option(-tie_high) ne "" && $option(-tie_low) ne ""} {
     set_tie_cells -high $option(-tie_high) -low $option(-tie_low)
 }
 if {$option(-keep) ne ""} {
-    set_keep_hierarchy -across $option(-keep)
+    set_keep_hierarchy $option(-keep_mode) $option(-keep)
 }
 
 # ----------------------------------------------------------------------------
