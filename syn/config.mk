@@ -31,6 +31,13 @@ export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60
 
 # ----------------------------------------------------------------------------
+# Timing repair
+# ----------------------------------------------------------------------------
+# Hold is repaired with 10 ps to spare, because the extracted wires of the
+# final report differ from the estimates that repair works with.
+export HOLD_SLACK_MARGIN  = 10
+
+# ----------------------------------------------------------------------------
 # Hooks
 # ----------------------------------------------------------------------------
 export POST_RESIZE_TCL                   = $(LAYOUT_DIR)/pnr_reset.tcl
