@@ -59,6 +59,18 @@ def read_summary(path):
     return figures
 
 
+def synthesis_cells(build, run):
+    """Cell count of the unit's synthesis, from its summary."""
+    path = build / run / "synth" / "summary.txt"
+    if not path.is_file():
+        raise ValueError(f"no synthesis summary at {path}")
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if len(words) == 2 and words[0] == "cells" and words[1].isdigit():
+            return int(words[1])
+    raise ValueError(f"{path} has no cells line")
+
+
 def misses(figures):
     found = []
     if figures["unrouted"]:
@@ -87,17 +99,18 @@ def main():
     parser.add_argument("runs", nargs="+", help="run names, such as rdq_add")
     args = parser.parse_args()
 
-    header = (f"{'run':<14} {'cells':>7} {'area_um2':>10} "
+    header = (f"{'run':<14} {'synth':>7} {'cells':>7} {'area_um2':>10} "
               + " ".join(f"{kind + '_' + corner:>17}" for corner in CORNERS
                          for kind in ("setup", "hold"))
               + f" {'drc':>5} {'unrouted':>8} {'min':>5}  result")
     print(header)
-    print(" " * 33 + "  ".join(["      wns/tns ps"] * 4))
+    print(" " * 41 + "  ".join(["      wns/tns ps"] * 4))
 
     failed = 0
     for run in args.runs:
         try:
             figures = read_summary(summary_path(args.build, run))
+            figures["synth_cells"] = synthesis_cells(args.build, run)
         except ValueError as error:
             failed += 1
             print(f"{run:<14} FAIL: {error}")
@@ -110,7 +123,8 @@ def main():
         found = misses(figures)
         result = "pass" if not found else "FAIL: " + ", ".join(found)
         failed += bool(found)
-        print(f"{run:<14} {figures['cells']:>7} {figures['area_um2']:>10.1f} {slacks} "
+        print(f"{run:<14} {figures['synth_cells']:>7} {figures['cells']:>7} "
+              f"{figures['area_um2']:>10.1f} {slacks} "
               f"{figures['drc']:>5} {figures['unrouted']:>8} {minutes:>5}  {result}")
 
     print(f"{len(args.runs) - failed} of {len(args.runs)} runs pass")
