@@ -40,13 +40,19 @@ foreach net [$block getNets] {
     }
 }
 
-# Violations left by the router in its last iteration
+# Violations left by the router in its last iteration. A report that is
+# not empty but holds no violation line is written as unparsed, which the
+# report script fails.
 set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
 set drc_count missing
 if {[file exists $drc_file]} {
     set channel [open $drc_file r]
-    set drc_count [regexp -all -line {^\s*violation type:} [read $channel]]
+    set drc_text [read $channel]
     close $channel
+    set drc_count [regexp -all -line {^\s*violation type:} $drc_text]
+    if {$drc_count == 0 && [string trim $drc_text] ne ""} {
+        set drc_count unparsed
+    }
 }
 
 # ----------------------------------------------------------------------------
