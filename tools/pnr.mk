@@ -7,8 +7,9 @@
 # ----------------------------------------------------------------------------
 # rdq_iss passes 40,000 cells, so its submodules are placed and routed
 # apart, and UNIT=rdq_iss runs them all. Every other unit is one run.
-PNR_ISS_PARTS := rdq_iss_cb rdq_iss_rq rdq_iss_ctl rdq_iss_sb rdq_iss_iq \
-                 rdq_iss_slot rdq_iss_div rdq_iss_dec rdq_iss_cr
+PNR_ISS_PARTS := rdq_iss_cb rdq_iss_rq rdq_iss_ctl rdq_iss_is rdq_iss_cm \
+                 rdq_iss_sb rdq_iss_iq rdq_iss_slot rdq_iss_div rdq_iss_dec \
+                 rdq_iss_cr
 PNR_ALL_RUNS  := $(PNR_ISS_PARTS) rdq_rf rdq_unp rdq_aln rdq_add rdq_rnd rdq_pak \
                  rdq_bmul rdq_dmul rdq_div
 PNR_RUNS      := $(if $(UNIT),$(if $(filter rdq_iss,$(UNIT)),$(PNR_ISS_PARTS),$(UNIT)),$(PNR_ALL_RUNS))
