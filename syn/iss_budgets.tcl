@@ -26,6 +26,8 @@ set parts {
     u_ctl  rdq_iss_ctl
     u_sb   rdq_iss_sb
     u_iq   rdq_iss_iq
+    u_is   rdq_iss_is
+    u_cm   rdq_iss_cm
     u_slot rdq_iss_slot
     u_div  rdq_iss_div
     u_dec  rdq_iss_dec
