@@ -30,6 +30,13 @@ export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60
 
+# The issue and commit parts of rdq_iss have more port bits than the edge
+# of a die of their area has every second track for, so their pins may
+# take every track.
+ifneq ($(filter rdq_iss_is rdq_iss_cm,$(UNIT)),)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
 # ----------------------------------------------------------------------------
 # Timing repair
 # ----------------------------------------------------------------------------
