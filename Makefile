@@ -24,9 +24,23 @@ TEST_TIMEOUT  ?= 900
 
 CHECK         := $(PYTHON) dv/check_results.py
 
+# Long runs first
+# Test modules named here start ahead of the others, longest first, so that
+# the runs that end a parallel build are short ones. The list only orders
+# the runs: a module missing from it still runs, after those named.
+LONG_RUNS     := test_pipe test_dmul test_top_div test_top_arith test_rnd \
+                 test_top_ordering test_top_corner test_top_edges test_ddiv \
+                 test_top_mul test_top_early_ack test_bdiv test_top_review \
+                 test_top_trap test_top_random test_rf_random test_unp \
+                 test_top_ops test_top_mem test_top_perf test_top_reset \
+                 test_bmul_fma test_pak
+long_first     = $(foreach run,$(LONG_RUNS),$(filter %/$(run)/results.xml,$(1))) \
+                 $(filter-out $(foreach run,$(LONG_RUNS),%/$(run)/results.xml),$(1))
+
 include tools/tools.mk
 include tools/synth.mk
 include tools/pnr.mk
+include tools/equiv.mk
 
 # ----------------------------------------------------------------------------
 # Helpers
@@ -41,7 +55,7 @@ run_and_check = $(MAKE) --no-print-directory -k $(PARALLEL) $(1) || status=1; \
                 $(CHECK) $(1) || status=1
 
 .PHONY: all lint lint-top lint-chk test test-model test-unit test-units \
-        test-top sweep elab mutants formal format clean FORCE
+        test-top sweep gls elab mutants formal format clean FORCE
 
 all: lint test elab
 
@@ -127,7 +141,7 @@ test-unit:
 test-units:
 	@$(if $(UNIT_ERRORS),echo "$(UNIT_ERRORS)"; exit 1)
 	@$(if $(UNITS),,echo "no unit testbench found in dv/units"; exit 1)
-	@status=0; $(call run_and_check,$(UNIT_RESULTS)); exit $$status
+	@status=0; $(call run_and_check,$(call long_first,$(UNIT_RESULTS))); exit $$status
 
 # ----------------------------------------------------------------------------
 # Top-level tests
@@ -159,7 +173,39 @@ $(BUILD)/top_random_state/%/results.xml: FORCE
 
 test-top:
 	@$(if $(TOP_TESTS),,echo "no top-level test module (dv/tb/test_*.py) found"; exit 1)
-	@status=0; $(call run_and_check,$(TOP_RESULTS)); exit $$status
+	@status=0; $(call run_and_check,$(call long_first,$(TOP_RESULTS))); exit $$status
+
+# ----------------------------------------------------------------------------
+# Gate-level simulation
+# ----------------------------------------------------------------------------
+# The synthesized top runs the start from X and one random stream that mixes
+# pipeline, multiply, divide and memory operations. Known failures are not
+# waived here.
+GLS_NETLIST    ?= $(BUILD)/synth/$(TOP)/$(TOP).v
+GLS_RANDOM_OPS ?= 400
+GLS_TIMEOUT    ?= 7200
+GLS_TESTS      := test_top_xstart test_top_random
+GLS_RESULTS    := $(foreach test,$(GLS_TESTS),$(BUILD)/gls/$(test)/results.xml)
+GLS_FILTER_test_top_random := test_random_mixed
+
+$(BUILD)/synth/$(TOP)/$(TOP).v:
+	$(MAKE) --no-print-directory synth
+
+$(BUILD)/gls/%/results.xml: SIM_TIMEOUT = $(GLS_TIMEOUT)
+$(BUILD)/gls/%/results.xml: $(GLS_NETLIST) FORCE
+	@rm -f $@ $(@D)/exit_status
+	@$(call need_tools,$(SIM_TOOL))
+	@$(if $(filter %.v,$(GLS_CELLS)),,echo "no cell models in $(GLS_CELL_DIR)"; exit 1)
+	RDQ_NETLIST=1 RDQ_RANDOM_OPS=$(GLS_RANDOM_OPS) \
+	    $(if $(GLS_FILTER_$*),COCOTB_TEST_FILTER=$(GLS_FILTER_$*)) \
+	    $(SIM_RUN) $(@D) $(TOP) $* dv/tb \
+	    $(GLS_SIM_FLAGS) $(GLS_CELLS) $(abspath $(GLS_NETLIST))
+
+gls:
+	@status=0; \
+	$(MAKE) --no-print-directory -k $(PARALLEL) $(GLS_RESULTS) || status=1; \
+	$(CHECK) --known /dev/null $(GLS_RESULTS) || status=1; \
+	exit $$status
 
 include dv/coverage.mk
 include dv/formal/formal.mk
@@ -174,7 +220,7 @@ test:
 	$(if $(UNITS),,echo "no unit testbench found in dv/units";) \
 	$(if $(UNIT_ERRORS),echo "$(UNIT_ERRORS)"; status=1;) \
 	$(if $(TOP_TESTS),,echo "no top-level test module (dv/tb/test_*.py) found"; status=1;) \
-	$(call run_and_check,$(MODEL_RESULTS) $(UNIT_RESULTS) $(TOP_RESULTS)); \
+	$(call run_and_check,$(call long_first,$(MODEL_RESULTS) $(UNIT_RESULTS) $(TOP_RESULTS))); \
 	exit $$status
 
 # ----------------------------------------------------------------------------
@@ -226,15 +272,27 @@ elab:
 # Mutants
 # ----------------------------------------------------------------------------
 # Units whose own tests pass run their rows of dv/mutants/mutants.tsv, each
-# applied to a copy of the tree.
-MUTANT_UNITS  ?= iss rf unp aln add rnd pak bmul dmul ddiv bdiv
-MUTANT_TABLE  := dv/mutants/mutants.tsv
+# applied to a copy of the tree. Every row is a job of its own, and the
+# summary fails on any row without a kill or a waiver.
+MUTANT_UNITS    ?= iss rf unp aln add rnd pak bmul dmul ddiv bdiv
+MUTANT_TABLE    := dv/mutants/mutants.tsv
+MUTANT_DIR      := $(BUILD)/mutants
+MUTANT_TIMEOUT  ?= 1500
+MUTANT_RUN       = $(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --work $(CURDIR)/$(MUTANT_DIR)
+MUTANT_VERDICTS  = $(foreach id,$(shell $(MUTANT_RUN) list --units $(MUTANT_UNITS) --first $(LONG_RUNS)),\
+                   $(MUTANT_DIR)/$(id).verdict)
+
+$(MUTANT_DIR)/%.verdict: FORCE
+	$(MUTANT_RUN) run --timeout $(MUTANT_TIMEOUT) $*
 
 mutants:
 	@$(call need_tools,slang)
 	@$(call need_file,$(MUTANT_TABLE))
-	$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --units $(MUTANT_UNITS) \
-	    --work $(CURDIR)/$(BUILD)/mutants --jobs $(JOBS)
+	@$(MUTANT_RUN) list --units $(MUTANT_UNITS) --first $(LONG_RUNS) >/dev/null
+	@status=0; \
+	$(MAKE) --no-print-directory -k $(PARALLEL) $(MUTANT_VERDICTS) || status=1; \
+	$(MUTANT_RUN) summary --units $(MUTANT_UNITS) || status=1; \
+	exit $$status
 
 # ----------------------------------------------------------------------------
 # Housekeeping

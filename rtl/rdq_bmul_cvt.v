@@ -32,16 +32,24 @@ module rdq_bmul_cvt (
   localparam integer CVT_INT_W = CVT_INT_DIG * CVT_DIG_BITS;
   localparam integer CVT_STEPS = 5;
 
-  // Binary to BCD: 13 shift-and-add-3 steps per cycle over a 65-bit
-  // magnitude with one leading zero
-  localparam integer CVT_BITS_PER_STEP = 13;
+  // Binary to BCD: E2 converts the top nine magnitude bits, a value below
+  // 512 in three digits, and 11 shift-and-add-3 steps per cycle take the
+  // other 55
+  localparam integer CVT_BITS_PER_STEP = 11;
   localparam integer CVT_MAG_W = CVT_BITS_PER_STEP * CVT_STEPS;
+  localparam integer CVT_PRE_W = RDQ_HOST_W - CVT_MAG_W;
+  localparam integer CVT_PRE_TOP = RDQ_HOST_W - 1;
+  localparam integer CVT_PRE_DIG = 3;
+  localparam integer CVT_PRE_BCD_W = CVT_PRE_DIG * CVT_DIG_BITS;
 
   // BCD to binary: 4 digits per cycle over 20 digits. The accumulator
   // holds up to 10^20 - 1.
-  localparam integer CVT_DIG_PER_STEP = 4;
   localparam integer CVT_ACC_W = 67;
   localparam integer CVT_LIMIT_W = 65;
+  localparam integer CVT_QUAD_W = 14;
+  localparam [CVT_QUAD_W-1:0] CVT_TEN = 14'd10;
+  localparam [CVT_QUAD_W-1:0] CVT_HUNDRED = 14'd100;
+  localparam [CVT_QUAD_W-1:0] CVT_THOUSAND = 14'd1000;
 
   // Digit shifter: the coefficient with 35 fraction digits below it moves
   // left by q + 35 digits (0 to 55), so the units digit lands at digit 70
@@ -108,7 +116,33 @@ module rdq_bmul_cvt (
   // Integer source
   // ---------------------------------------------------------------------------
   wire cvt_int_neg_e2 = (cvt_opcode_e2 == RDQ_OP_CVTSF) & cvt_host_e2[RDQ_HOST_W-1];
-  wire [RDQ_HOST_W-1:0] cvt_int_mag_e2 = cvt_int_neg_e2 ? ~cvt_host_e2 + 1'b1 : cvt_host_e2;
+  wire [CVT_MAG_W-1:0] cvt_low_mag_e2 = cvt_int_neg_e2 ? ~cvt_host_e2[CVT_MAG_W-1:0] + 1'b1 :
+      cvt_host_e2[CVT_MAG_W-1:0];
+
+  // First shift-and-add-3 steps. The top magnitude bits come from the
+  // complement and a zero test of the bits below, so they do not wait on
+  // the negate's carry chain.
+  wire cvt_low_zero_e2 = ~|cvt_host_e2[CVT_MAG_W-1:0];
+  wire [CVT_PRE_W-1:0] cvt_top_neg_e2 = ~cvt_host_e2[CVT_PRE_TOP-:CVT_PRE_W] +
+      {{(CVT_PRE_W - 1) {1'b0}}, cvt_low_zero_e2};
+  wire [CVT_PRE_W-1:0] cvt_top_mag_e2 = cvt_int_neg_e2 ? cvt_top_neg_e2 :
+      cvt_host_e2[CVT_PRE_TOP-:CVT_PRE_W];
+  reg [CVT_PRE_BCD_W-1:0] cvt_pre_bcd_e2;
+  integer pre_step;
+  integer pre_digit;
+
+  always @(*) begin
+    cvt_pre_bcd_e2 = {CVT_PRE_BCD_W{1'b0}};
+    for (pre_step = CVT_PRE_W - 1; pre_step >= 0; pre_step = pre_step - 1) begin
+      for (pre_digit = 0; pre_digit < CVT_PRE_DIG; pre_digit = pre_digit + 1) begin
+        if (cvt_pre_bcd_e2[pre_digit*CVT_DIG_BITS+:CVT_DIG_BITS] > 4'd4) begin
+          cvt_pre_bcd_e2[pre_digit*CVT_DIG_BITS+:CVT_DIG_BITS] =
+              cvt_pre_bcd_e2[pre_digit*CVT_DIG_BITS+:CVT_DIG_BITS] + 4'd3;
+        end
+      end
+      cvt_pre_bcd_e2 = {cvt_pre_bcd_e2[CVT_PRE_BCD_W-2:0], cvt_top_mag_e2[pre_step]};
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Decimal source
@@ -116,21 +150,19 @@ module rdq_bmul_cvt (
   wire cvt_nan_e2 = (cvt_class_e2 == RDQ_CL_QNAN) | (cvt_class_e2 == RDQ_CL_SNAN);
   wire cvt_inf_e2 = cvt_class_e2 == RDQ_CL_INF;
 
-  wire signed [CVT_WIDE_W-1:0] cvt_q_e2 = {{(CVT_WIDE_W - RDQ_EXP_W) {1'b0}}, cvt_exp_e2} -
-      (cvt_d64_e2 ? CVT_BIAS64 : CVT_BIAS128);
-  wire signed [CVT_WIDE_W-1:0] cvt_shift_full_e2 = cvt_q_e2 + CVT_FRAC_S;
-  wire cvt_big_q_e2 = cvt_shift_full_e2 > CVT_SHIFT_MAX_S;
-  reg [CVT_SHIFT_W-1:0] cvt_shift_e2;
-
-  always @(*) begin
-    if (cvt_shift_full_e2 < 0) begin
-      cvt_shift_e2 = {CVT_SHIFT_W{1'b0}};
-    end else if (cvt_big_q_e2) begin
-      cvt_shift_e2 = CVT_SHIFT_MAX_S[CVT_SHIFT_W-1:0];
-    end else begin
-      cvt_shift_e2 = cvt_shift_full_e2[CVT_SHIFT_W-1:0];
-    end
-  end
+  // Digit shift q + 35, clamped to 0 to 55. Both formats' shifts are formed
+  // at once and the format picks one, which keeps its decode off the adders.
+  wire signed [CVT_WIDE_W-1:0] cvt_exp_wide_e2 = {{(CVT_WIDE_W - RDQ_EXP_W) {1'b0}}, cvt_exp_e2};
+  wire signed [CVT_WIDE_W-1:0] cvt_full64_e2 = cvt_exp_wide_e2 - CVT_BIAS64 + CVT_FRAC_S;
+  wire signed [CVT_WIDE_W-1:0] cvt_full128_e2 = cvt_exp_wide_e2 - CVT_BIAS128 + CVT_FRAC_S;
+  wire cvt_big64_e2 = cvt_full64_e2 > CVT_SHIFT_MAX_S;
+  wire cvt_big128_e2 = cvt_full128_e2 > CVT_SHIFT_MAX_S;
+  wire [CVT_SHIFT_W-1:0] cvt_shift64_e2 = (cvt_full64_e2 < 0) ? {CVT_SHIFT_W{1'b0}} :
+      cvt_big64_e2 ? CVT_SHIFT_MAX_S[CVT_SHIFT_W-1:0] : cvt_full64_e2[CVT_SHIFT_W-1:0];
+  wire [CVT_SHIFT_W-1:0] cvt_shift128_e2 = (cvt_full128_e2 < 0) ? {CVT_SHIFT_W{1'b0}} :
+      cvt_big128_e2 ? CVT_SHIFT_MAX_S[CVT_SHIFT_W-1:0] : cvt_full128_e2[CVT_SHIFT_W-1:0];
+  wire cvt_big_q_e2 = cvt_d64_e2 ? cvt_big64_e2 : cvt_big128_e2;
+  wire [CVT_SHIFT_W-1:0] cvt_shift_e2 = cvt_d64_e2 ? cvt_shift64_e2 : cvt_shift128_e2;
 
   wire [CVT_SCALE_W-1:0] cvt_scaled_e2 = {
     {(CVT_SHIFT_MAX * CVT_DIG_BITS) {1'b0}},
@@ -150,6 +182,9 @@ module rdq_bmul_cvt (
   wire [1:0] cvt_code_e2 = {
     cvt_half_e2 | cvt_above_e2, cvt_above_e2 | (~cvt_half_e2 & ((|cvt_first_e2) | cvt_rest_e2))
   };
+
+  wire [CVT_INT_W-1:0] cvt_bcd_load_e2 = cvt_to_dec_e2 ?
+      {{(CVT_INT_W - CVT_PRE_BCD_W) {1'b0}}, cvt_pre_bcd_e2} : cvt_int_digits_e2;
 
   // ===========================================================================
   // Iterations
@@ -191,18 +226,23 @@ module rdq_bmul_cvt (
   // ---------------------------------------------------------------------------
   // BCD to binary
   // ---------------------------------------------------------------------------
-  reg [CVT_ACC_W-1:0] cvt_tens_acc;
-  reg [CVT_INT_W-1:0] cvt_tens_bcd;
+  // Four digits at once as acc x 10^4 plus their value, so the cycle holds
+  // one multi-operand add instead of four in a row. 10^4 is
+  // 2^13 + 2^10 + 2^9 + 2^8 + 2^4.
+  wire [CVT_QUAD_W-1:0] cvt_quad3 = {10'd0, cvt_bcd[CVT_INT_W-1-:CVT_DIG_BITS]};
+  wire [CVT_QUAD_W-1:0] cvt_quad2 = {10'd0, cvt_bcd[CVT_INT_W-1-CVT_DIG_BITS-:CVT_DIG_BITS]};
+  wire [CVT_QUAD_W-1:0] cvt_quad1 = {10'd0, cvt_bcd[CVT_INT_W-1-2*CVT_DIG_BITS-:CVT_DIG_BITS]};
+  wire [CVT_QUAD_W-1:0] cvt_quad0 = {10'd0, cvt_bcd[CVT_INT_W-1-3*CVT_DIG_BITS-:CVT_DIG_BITS]};
+  wire [CVT_QUAD_W-1:0] cvt_quad_value = cvt_quad3 * CVT_THOUSAND + cvt_quad2 * CVT_HUNDRED +
+      cvt_quad1 * CVT_TEN + cvt_quad0;
 
-  always @(*) begin
-    cvt_tens_acc = cvt_acc;
-    cvt_tens_bcd = cvt_bcd;
-    for (step = 0; step < CVT_DIG_PER_STEP; step = step + 1) begin
-      cvt_tens_acc = {cvt_tens_acc[CVT_ACC_W-4:0], 3'b000} + {cvt_tens_acc[CVT_ACC_W-2:0], 1'b0} +
-          {{(CVT_ACC_W - CVT_DIG_BITS) {1'b0}}, cvt_tens_bcd[CVT_INT_W-1-:CVT_DIG_BITS]};
-      cvt_tens_bcd = {cvt_tens_bcd[CVT_INT_W-CVT_DIG_BITS-1:0], {CVT_DIG_BITS{1'b0}}};
-    end
-  end
+  wire [CVT_ACC_W-1:0] cvt_tens_acc = {cvt_acc[CVT_ACC_W-14:0], 13'd0} +
+      {cvt_acc[CVT_ACC_W-11:0], 10'd0} + {cvt_acc[CVT_ACC_W-10:0], 9'd0} +
+      {cvt_acc[CVT_ACC_W-9:0], 8'd0} + {cvt_acc[CVT_ACC_W-5:0], 4'd0} +
+      {{(CVT_ACC_W - CVT_QUAD_W) {1'b0}}, cvt_quad_value};
+  wire [CVT_INT_W-1:0] cvt_tens_bcd = {
+    cvt_bcd[CVT_INT_W-4*CVT_DIG_BITS-1:0], {(4 * CVT_DIG_BITS) {1'b0}}
+  };
 
   // ---------------------------------------------------------------------------
   // State
@@ -216,8 +256,8 @@ module rdq_bmul_cvt (
       cvt_inf    <= ~cvt_to_dec_e2 & cvt_inf_e2;
       cvt_over   <= ~cvt_to_dec_e2 & cvt_over_e2;
       cvt_code   <= cvt_to_dec_e2 ? 2'b00 : cvt_code_e2;
-      cvt_mag    <= {{(CVT_MAG_W - RDQ_HOST_W) {1'b0}}, cvt_int_mag_e2};
-      cvt_bcd    <= cvt_to_dec_e2 ? {CVT_INT_W{1'b0}} : cvt_int_digits_e2;
+      cvt_mag    <= cvt_low_mag_e2;
+      cvt_bcd    <= cvt_bcd_load_e2;
       cvt_acc    <= {CVT_ACC_W{1'b0}};
     end else if (cvt_step) begin
       if (cvt_to_dec) begin

@@ -23,7 +23,6 @@ rtl/rdq_rf_sq.v
 rtl/rdq_unp.v
 rtl/rdq_dpd_dec.v
 rtl/rdq_lzc.v
-rtl/rdq_lzc_dig.v
 rtl/rdq_aln.v
 rtl/rdq_aln_e2.v
 rtl/rdq_aln_e3.v
@@ -50,6 +49,7 @@ rtl/rdq_bmul_lza.v
 rtl/rdq_bmul_cvt.v
 rtl/rdq_dmul.v
 rtl/rdq_dmul_mult.v
+rtl/rdq_dmul_sums.v
 rtl/rdq_dmul_dbl.v
 rtl/rdq_dmul_cpa.v
 rtl/rdq_dmul_win.v
