@@ -41,6 +41,7 @@ pnr_logs    = $(call pnr_work,$(1))/logs/$(PNR_PLATFORM)/$(1)/base
 # ----------------------------------------------------------------------------
 # Synthesis runs with the unit's own constraints. Its setup verdict is kept
 # in synth/summary.txt but does not stop the layout, whose reports decide.
+# Its inner stages are kept in synth/stages for the equivalence check.
 # The flow gets the netlist ready made, and -o keeps its own synthesis
 # from running. The floorplan hook tools/pnr_align.tcl has the virtual
 # clock of the port budgets follow the latency of the unit's clock tree. Both netlists are copied beside the flow's folders as
@@ -60,6 +61,7 @@ define pnr_run
 	    -libs "$(SYNTH_LIBS)" -lefs "$(SYNTH_LEFS)" -wire_rc $(SYNTH_WIRE_RC) \
 	    -dont_use "$(SYNTH_DONT_USE)" -tie_high "$(SYNTH_TIE_HIGH)" -tie_low "$(SYNTH_TIE_LOW)" \
 	    -threads $(PNR_CORES) -effort $(SYNTH_EFFORT) -goal $(SYNTH_GOAL) \
+	    -stages $(PNR_DIR)/$(1)/synth/stages \
 	    -f $(call pnr_list,$(1)) > $(PNR_DIR)/$(1)/synth.log 2>&1 || status=$$?; \
 	if [ ! -s $(PNR_DIR)/$(1)/synth/$(1).v ] || [ ! -s $(PNR_DIR)/$(1)/synth/summary.txt ]; then \
 	    echo "synthesis of $(1) gave no netlist, see $(PNR_DIR)/$(1)/synth.log"; exit 1; \
