@@ -39,6 +39,7 @@ long_first     = $(foreach run,$(LONG_RUNS),$(filter %/$(run)/results.xml,$(1)))
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 include tools/equiv.mk
 
 # ----------------------------------------------------------------------------

@@ -1,0 +1,611 @@
+# ============================================================================
+# rdq_unit.sdc : core clock and port budgets of one unit
+# ============================================================================
+
+# ----------------------------------------------------------------------------
+# Unit
+# ----------------------------------------------------------------------------
+# The flow names the unit in DESIGN_NAME, and synthesis is given the same.
+if {[info exists ::env(DESIGN_NAME)]} {
+    set unit $::env(DESIGN_NAME)
+} else {
+    set unit [current_design]
+}
+
+# ----------------------------------------------------------------------------
+# Clock
+# ----------------------------------------------------------------------------
+# 425 MHz in picoseconds, as the ASAP7 libraries are. Port delays are
+# given against the virtual clock io_clk, which stands for the clock at
+# the flops of the neighbouring units. The layout gives it the latency of
+# this unit's own tree, as the trees of the top are balanced.
+# Jitter does not touch hold, which is checked on one edge, so hold keeps
+# only 20 ps of skew between units.
+set clock_period 2353
+create_clock -name io_clk -period $clock_period
+if {[llength [get_ports -quiet clk]] > 0} {
+    create_clock -name core_clk -period $clock_period [get_ports clk]
+}
+set_clock_uncertainty -setup 60 [all_clocks]
+set_clock_uncertainty -hold 20 [all_clocks]
+
+# ----------------------------------------------------------------------------
+# Budget terms
+# ----------------------------------------------------------------------------
+# Clock to output of DFFHQNx1 with its output inverter, slow and fast
+# corner, wire and repeaters between two units at the top, and setup and
+# hold of the taking flop. A port of the block itself keeps the budget of
+# rdq_top.sdc (40 percent of the cycle late, 5 percent early).
+set clock_to_q_max 100
+set clock_to_q_min 40
+set wire_max       50
+set setup_max      30
+set hold_max       10
+set block_max      [expr {round(0.40 * $clock_period)}]
+set block_min      [expr {round(0.05 * $clock_period)}]
+
+# Kinds of budget. For an input, "flop" is a flop of another unit and
+# "logic N" is logic whose output settles N ps after the edge. For an
+# output, "flop" is a flop of another unit and "logic N" is N ps of logic
+# and setup in the taking unit. "block" is a port of rdq_top.
+proc budget_delays {direction kind} {
+    upvar #0 clock_to_q_max clock_to_q_max clock_to_q_min clock_to_q_min
+    upvar #0 wire_max wire_max setup_max setup_max hold_max hold_max
+    upvar #0 block_max block_max block_min block_min
+    set name [lindex $kind 0]
+    if {$name eq "block"} {
+        return [list $block_max $block_min]
+    }
+    if {$direction eq "in"} {
+        if {$name eq "flop"} {
+            return [list [expr {$clock_to_q_max + $wire_max}] $clock_to_q_min]
+        }
+        return [list [expr {[lindex $kind 1] + $wire_max}] $clock_to_q_min]
+    }
+    if {$name eq "flop"} {
+        return [list [expr {$setup_max + $wire_max}] [expr {-$hold_max}]]
+    }
+    return [list [expr {[lindex $kind 1] + $wire_max}] [expr {-$hold_max}]]
+}
+
+# ----------------------------------------------------------------------------
+# Port budgets
+# ----------------------------------------------------------------------------
+# One row per port group: unit, direction, kind, ports, and the stage at
+# the top that drives or takes the group. Logic figures are slow-corner
+# delays of the unit on the other side, read from its synthesis, rounded
+# up to 50 ps.
+set port_budgets {
+    rdq_iss in  {block}      {issue_* retire_ready trap_ack}
+        "host interface of the block"
+    rdq_iss in  {flop}       {rst_n}
+        "reset synchronizer flop"
+    rdq_iss in  {logic 1500} {rf_rdata*}
+        "IS read address, then the register file read mux"
+    rdq_iss in  {logic 300}  {rf_lq_full rf_sq_full}
+        "queue state flops and their full compare"
+    rdq_iss in  {flop}       {ldq_wb_*}
+        "registered load response"
+    rdq_iss in  {logic 1100} {rf_st_accept}
+        "mreq_ready of the block and the store queue accept"
+    rdq_iss in  {logic 1600} {pak_data_e8 pak_flags_e8}
+        "E7 output flops, then the pack logic of E8"
+    rdq_iss in  {flop}       {div_ec_valid div_ec_ok}
+        "early-commit decision flops of the divide engine"
+    rdq_iss out {block}      {issue_ready retire_* iss_obs_*}
+        "host interface of the block, or observation nets"
+    rdq_iss out {logic 1600} {iss_valid_e1 iss_opcode_e1 iss_format_e1 iss_rm_e1 iss_src*_e1 iss_host_e1}
+        "E1 unpack of the operands"
+    rdq_iss out {logic 1950} {iss_valid_e2 iss_opcode_e2 iss_format_e2 iss_rm_e2 iss_host_e2}
+        "E2 engine start select and align exponent logic"
+    rdq_iss out {logic 850}  {iss_valid_e3 iss_opcode_e3 iss_format_e3 iss_rm_e3}
+        "E3 align shifter control"
+    rdq_iss out {logic 1300} {iss_valid_e4 iss_opcode_e4 iss_format_e4 iss_rm_e4}
+        "E4 adder operand select and injection"
+    rdq_iss out {flop}       {iss_valid_e5 iss_opcode_e5 iss_format_e5 iss_rm_e5}
+        "taken by no unit, timed as if registered"
+    rdq_iss out {logic 1650} {iss_valid_e6 iss_opcode_e6 iss_format_e6 iss_rm_e6}
+        "E6 rounder format and case split"
+    rdq_iss out {logic 750}  {iss_valid_e7 iss_opcode_e7 iss_format_e7 iss_rm_e7}
+        "E7 rounder exponent adjust"
+    rdq_iss out {logic 1050} {iss_valid_e8 iss_opcode_e8 iss_format_e8 iss_rm_e8}
+        "E8 pack, then the result select of IS"
+    rdq_iss out {logic 1400} {iss_flush}
+        "multiplier drop logic, the deepest taker"
+    rdq_iss out {logic 850}  {iss_div_cancel}
+        "divide engine cancel"
+    rdq_iss out {logic 100}  {iss_trap_enables}
+        "early-commit decision of the divide engine"
+    rdq_iss out {logic 950}  {rf_raddr*}
+        "register file read mux, then operand forwarding"
+    rdq_iss out {logic 1050} {rf_wen0 rf_waddr0 rf_wdata0}
+        "register file write decode of port 0"
+    rdq_iss out {logic 600}  {rf_wen1 rf_waddr1}
+        "register file write decode of port 1"
+    rdq_iss out {logic 150}  {rf_wdata1}
+        "register file write data of port 1"
+    rdq_iss out {logic 700}  {iss_ld_* iss_st_*}
+        "load and store queue allocation and commit"
+
+    rdq_rf  in  {block}      {mreq_ready mrsp_*}
+        "memory interface of the block"
+    rdq_rf  in  {flop}       {rst_n}
+        "reset synchronizer flop"
+    rdq_rf  in  {logic 750}  {rf_raddr*}
+        "IS issue decision and source select"
+    rdq_rf  in  {logic 650}  {rf_wen0 rf_waddr0 rf_wdata0}
+        "commit select at the completion buffer head"
+    rdq_rf  in  {logic 350}  {rf_wen1 rf_waddr1}
+        "divide engine write-back select"
+    rdq_rf  in  {logic 1750} {rf_wdata1}
+        "E8 pack of the divide result, passed through the issue unit"
+    rdq_rf  in  {logic 950}  {iss_ld_* iss_st_*}
+        "IS issue decision and commit of the issue unit"
+    rdq_rf  in  {logic 750}  {iss_flush}
+        "trap decision at the completion buffer head"
+    rdq_rf  out {block}      {mreq_*}
+        "memory interface of the block"
+    rdq_rf  out {logic 200}  {rf_rdata*}
+        "operand forwarding into the E1 flops"
+    rdq_rf  out {logic 850}  {rf_lq_full rf_sq_full}
+        "IS issue decision"
+    rdq_rf  out {logic 250}  {rf_st_accept}
+        "report queue placeholder completion"
+    rdq_rf  out {logic 900}  {ldq_wb_*}
+        "load write-back and forwarding into IS"
+
+    rdq_unp in  {flop}       {rst_n format_e1 data_e1}
+        "E1 operand and control flops of the issue unit"
+    rdq_unp out {logic 1850} {*_e2}
+        "E2 exponent compare of the align unit and engine starts"
+
+    rdq_aln in  {flop}       {rst_n iss_* op0_* op1_*}
+        "control line flops and E2 unpack flops"
+    rdq_aln out {logic 1500} {aln_*}
+        "E4 compound adder first half"
+
+    rdq_add in  {flop}       {rst_n iss_* aln_*}
+        "control line flops and E4 align flops"
+    rdq_add in  {logic 500}  {mul_*}
+        "engine result flops, the divide engine select and the OR at the top"
+    rdq_add out {logic 1350} {add_*}
+        "E6 rounder case split"
+
+    rdq_rnd in  {flop}       {rst_n iss_* add_*}
+        "control line flops and E6 adder flops"
+    rdq_rnd out {logic 1800} {rnd_*}
+        "E8 pack, then the result select of IS"
+
+    rdq_pak in  {flop}       {rnd_* iss_*}
+        "E7 output flops of the rounder and the control line"
+    rdq_pak out {logic 300}  {pak_*}
+        "result select and operand forwarding of IS"
+
+    rdq_bmul in {flop}       {rst_n iss_valid_e1 iss_opcode_e1 iss_format_e1 iss_opcode_e2 iss_format_e2 iss_rm_e2 iss_host_e2 unp*}
+        "control line flops and E2 unpack flops"
+    rdq_bmul in {logic 750}  {iss_flush}
+        "trap decision at the completion buffer head"
+    rdq_bmul out {logic 1650} {bmul_*}
+        "OR at the top, then the E4 compound adder first half"
+
+    rdq_dmul in {flop}       {rst_n iss_valid_e2 iss_opcode_e2 iss_format_e2 iss_rm_e2 iss_host_e2 unp*}
+        "control line flops and E2 unpack flops"
+    rdq_dmul in {logic 750}  {iss_flush}
+        "trap decision at the completion buffer head"
+    rdq_dmul out {logic 1650} {dmul_*}
+        "OR at the top, then the E4 compound adder first half"
+
+    rdq_div in  {flop}       {rst_n iss_valid_e2 iss_opcode_e2 iss_format_e2 iss_rm_e2 iss_host_e2 unp*}
+        "control line flops and E2 unpack flops"
+    rdq_div in  {logic 700}  {iss_div_cancel}
+        "trap decision at the completion buffer head"
+    rdq_div in  {logic 200}  {cr_enables}
+        "control register flops of the issue unit"
+    rdq_div out {logic 1650} {div_sum_e4 div_carry_e4 div_cin_e4 div_sticky_e4 div_sign_e4 div_exp_e4 div_pref_e4 div_spec* div_valid_e4}
+        "OR at the top, then the E4 compound adder first half"
+    rdq_div out {logic 200}  {div_ec_*}
+        "completion buffer early-commit state"
+}
+
+# Parts of rdq_iss, which are placed and routed apart. syn/iss_budgets.tcl
+# writes these rows from a synthesis of rdq_iss that keeps its submodules,
+# so they are not edited by hand.
+set iss_part_budgets {
+    rdq_iss_cb   in  {logic 1010} {cb_alloc}                     "driven by port iss_obs_is_fire, u_is"
+    rdq_iss_cb   in  {logic 610}  {cb_alloc_div}                 "driven by u_dec"
+    rdq_iss_cb   in  {logic 130}  {cb_alloc_dst}                 "driven by u_iq"
+    rdq_iss_cb   in  {logic 740}  {cb_alloc_host_result}         "driven by u_dec"
+    rdq_iss_cb   in  {logic 630}  {cb_alloc_ill}                 "driven by u_dec"
+    rdq_iss_cb   in  {logic 610}  {cb_alloc_rdcr}                "driven by u_dec"
+    rdq_iss_cb   in  {logic 570}  {cb_alloc_store}               "driven by u_dec"
+    rdq_iss_cb   in  {logic 150}  {cb_alloc_tag}                 "driven by port iss_obs_is_tag[5], u_iq"
+    rdq_iss_cb   in  {logic 610}  {cb_alloc_wrcr}                "driven by u_dec"
+    rdq_iss_cb   in  {logic 770}  {cb_alloc_write_reg}           "driven by u_dec"
+    rdq_iss_cb   in  {logic 460}  {cb_commit}                    "driven by u_cm"
+    rdq_iss_cb   in  {logic 170}  {cb_div_arriving}              "driven by rdq_iss"
+    rdq_iss_cb   in  {logic 120}  {cb_early_index}               "driven by u_div"
+    rdq_iss_cb   in  {logic 210}  {cb_early_mark}                "driven by u_div"
+    rdq_iss_cb   out {logic 1230} {cb_empty}                     "taken by u_is"
+    rdq_iss_cb   in  {logic 690}  {cb_flush}                     "driven by port iss_flush, u_cm"
+    rdq_iss_cb   out {logic 1120} {cb_full}                      "taken by u_is"
+    rdq_iss_cb   out {logic 1140} {cb_head_data}                 "taken by u_cm, u_cr"
+    rdq_iss_cb   out {logic 1160} {cb_head_dst}                  "taken by u_cm, u_div, u_sb"
+    rdq_iss_cb   out {logic 860}  {cb_head_early}                "taken by u_cm"
+    rdq_iss_cb   out {logic 360}  {cb_head_flags}                "taken by rdq_iss, u_cm"
+    rdq_iss_cb   out {logic 550}  {cb_head_host_result}          "taken by u_cm"
+    rdq_iss_cb   out {logic 320}  {cb_head_ill}                  "taken by u_cm"
+    rdq_iss_cb   out {logic 300}  {cb_head_load_error}           "taken by u_cm"
+    rdq_iss_cb   out {logic 450}  {cb_head_onehot}               "taken by u_sb"
+    rdq_iss_cb   out {logic 550}  {cb_head_rdcr}                 "taken by u_cm"
+    rdq_iss_cb   out {logic 920}  {cb_head_ready}                "taken by u_cm"
+    rdq_iss_cb   out {logic 1640} {cb_head_ready_trap}           "taken by u_cm"
+    rdq_iss_cb   out {logic 1170} {cb_head_ready_write}          "taken by u_cm"
+    rdq_iss_cb   out {logic 790}  {cb_head_store}                "taken by u_cm, u_rq"
+    rdq_iss_cb   out {logic 110}  {cb_head_tag}                  "taken by u_rq"
+    rdq_iss_cb   out {logic 940}  {cb_head_trap}                 "taken by u_cm"
+    rdq_iss_cb   out {logic 260}  {cb_head_wrcr}                 "taken by rdq_iss, u_is"
+    rdq_iss_cb   out {logic 950}  {cb_load_tag}                  "taken by port iss_obs_lwb_tag[7]"
+    rdq_iss_cb   in  {logic 1760} {cb_pipe_data}                 "driven by port rf_wdata1[127], rdq_iss"
+    rdq_iss_cb   in  {logic 1800} {cb_pipe_flags}                "driven by rdq_iss"
+    rdq_iss_cb   in  {logic 150}  {cb_pipe_index}                "driven by u_ctl"
+    rdq_iss_cb   out {logic 950}  {cb_pipe_tag}                  "taken by port iss_obs_wb_tag[7]"
+    rdq_iss_cb   in  {logic 570}  {cb_pipe_wb}                   "driven by rdq_iss"
+    rdq_iss_cb   in  {logic 170}  {cb_rdcr_hold}                 "driven by u_div"
+    rdq_iss_cb   out {logic 60}   {cb_read_data0}                "taken by u_is"
+    rdq_iss_cb   out {logic 60}   {cb_read_data1}                "taken by u_is"
+    rdq_iss_cb   out {logic 70}   {cb_read_data2}                "taken by u_is"
+    rdq_iss_cb   out {logic 1110} {cb_read_done0}                "taken by u_is"
+    rdq_iss_cb   out {logic 1140} {cb_read_done1}                "taken by u_is"
+    rdq_iss_cb   out {logic 1180} {cb_read_done2}                "taken by u_is"
+    rdq_iss_cb   in  {logic 680}  {cb_read_index0}               "driven by u_sb"
+    rdq_iss_cb   in  {logic 460}  {cb_read_index1}               "driven by u_sb"
+    rdq_iss_cb   in  {logic 450}  {cb_read_index2}               "driven by u_sb"
+    rdq_iss_cb   out {logic 840}  {cb_tail}                      "taken by u_ctl, u_div, u_is, u_sb, u_slot"
+    rdq_iss_cb   in  {logic 150}  {cb_trap_enables}              "driven by port iss_trap_enables[0], u_cr"
+    rdq_iss_cb   in  {logic 150}  {ldq_wb_data}                  "driven by port ldq_wb_data[127]"
+    rdq_iss_cb   in  {logic 150}  {ldq_wb_error}                 "driven by port ldq_wb_error"
+    rdq_iss_cb   in  {logic 150}  {ldq_wb_index}                 "driven by port ldq_wb_index[3]"
+    rdq_iss_cb   in  {logic 150}  {ldq_wb_valid}                 "driven by port ldq_wb_valid"
+    rdq_iss_cb   in  {flop}       {rst_n}                        "reset synchronizer flop"
+    rdq_iss_rq   out {logic 950}  {retire_cause}                 "taken by port retire_cause[2]"
+    rdq_iss_rq   out {logic 950}  {retire_flags}                 "taken by port retire_flags[4]"
+    rdq_iss_rq   out {logic 950}  {retire_host}                  "taken by port retire_host[63]"
+    rdq_iss_rq   in  {logic 950}  {retire_ready}                 "driven by port retire_ready"
+    rdq_iss_rq   out {logic 950}  {retire_tag}                   "taken by port retire_tag[7]"
+    rdq_iss_rq   out {logic 950}  {retire_trap}                  "taken by port retire_trap"
+    rdq_iss_rq   out {logic 950}  {retire_valid}                 "taken by port retire_valid"
+    rdq_iss_rq   in  {logic 400}  {rq_fill}                      "driven by rdq_iss"
+    rdq_iss_rq   in  {logic 1800} {rq_fill_flags}                "driven by rdq_iss"
+    rdq_iss_rq   in  {logic 120}  {rq_fill_index}                "driven by u_div"
+    rdq_iss_rq   out {logic 1640} {rq_full}                      "taken by u_cm"
+    rdq_iss_rq   in  {logic 460}  {rq_push}                      "driven by u_cm"
+    rdq_iss_rq   in  {logic 850}  {rq_push_cause}                "driven by u_cm"
+    rdq_iss_rq   in  {logic 750}  {rq_push_flags}                "driven by u_cm"
+    rdq_iss_rq   in  {logic 1180} {rq_push_host}                 "driven by u_cm"
+    rdq_iss_rq   out {logic 90}   {rq_push_index}                "taken by u_div"
+    rdq_iss_rq   in  {logic 820}  {rq_push_pending}              "driven by u_cm"
+    rdq_iss_rq   in  {logic 570}  {rq_push_store}                "driven by u_cb"
+    rdq_iss_rq   in  {logic 740}  {rq_push_tag}                  "driven by u_cb"
+    rdq_iss_rq   in  {logic 640}  {rq_push_trap}                 "driven by u_cm"
+    rdq_iss_rq   in  {logic 1150} {rq_store_fill}                "driven by port rf_st_accept"
+    rdq_iss_rq   in  {flop}       {rst_n}                        "reset synchronizer flop"
+    rdq_iss_ctl  in  {logic 660}  {ctl_arith}                    "driven by u_dec"
+    rdq_iss_ctl  out {logic 320}  {ctl_arith_e8}                 "taken by rdq_iss"
+    rdq_iss_ctl  in  {logic 610}  {ctl_div}                      "driven by u_dec"
+    rdq_iss_ctl  out {logic 1640} {ctl_div_e8}                   "taken by rdq_iss"
+    rdq_iss_ctl  in  {logic 550}  {ctl_engine}                   "driven by u_dec"
+    rdq_iss_ctl  in  {logic 690}  {ctl_flush}                    "driven by port iss_flush, u_cm"
+    rdq_iss_ctl  in  {logic 110}  {ctl_format}                   "driven by u_iq"
+    rdq_iss_ctl  out {logic 2000} {ctl_format_all}               "taken by port iss_format_e2[2]"
+    rdq_iss_ctl  in  {logic 110}  {ctl_host_e1}                  "driven by port iss_host_e1[62], u_is"
+    rdq_iss_ctl  out {logic 2000} {ctl_host_e2}                  "taken by port iss_host_e2[63]"
+    rdq_iss_ctl  in  {logic 300}  {ctl_index}                    "driven by u_cb"
+    rdq_iss_ctl  out {logic 1340} {ctl_index_e8}                 "taken by u_cb, u_is"
+    rdq_iss_ctl  in  {logic 980}  {ctl_inject}                   "driven by u_slot"
+    rdq_iss_ctl  in  {logic 880}  {ctl_inject_div}               "driven by u_slot"
+    rdq_iss_ctl  in  {logic 960}  {ctl_inject_format}            "driven by u_slot"
+    rdq_iss_ctl  in  {logic 910}  {ctl_inject_index}             "driven by u_slot"
+    rdq_iss_ctl  in  {logic 910}  {ctl_inject_opcode}            "driven by u_slot"
+    rdq_iss_ctl  in  {logic 960}  {ctl_inject_rm}                "driven by u_slot"
+    rdq_iss_ctl  in  {logic 1060} {ctl_issue}                    "driven by rdq_iss"
+    rdq_iss_ctl  in  {logic 170}  {ctl_keep_div}                 "driven by u_div"
+    rdq_iss_ctl  in  {logic 120}  {ctl_opcode}                   "driven by u_iq"
+    rdq_iss_ctl  out {logic 2000} {ctl_opcode_all}               "taken by port iss_opcode_e2[5]"
+    rdq_iss_ctl  in  {logic 730}  {ctl_pass}                     "driven by u_dec"
+    rdq_iss_ctl  out {logic 320}  {ctl_pass_data_e8}             "taken by rdq_iss"
+    rdq_iss_ctl  out {logic 710}  {ctl_pass_e8}                  "taken by rdq_iss"
+    rdq_iss_ctl  in  {logic 230}  {ctl_rm}                       "driven by u_dec"
+    rdq_iss_ctl  out {logic 2000} {ctl_rm_all}                   "taken by port iss_rm_e2[2]"
+    rdq_iss_ctl  in  {logic 110}  {ctl_src0_e1}                  "driven by port iss_src0_e1[63], u_is"
+    rdq_iss_ctl  in  {logic 110}  {ctl_src1_e1}                  "driven by port iss_src1_e1[63], u_is"
+    rdq_iss_ctl  out {logic 2000} {ctl_valid_all}                "taken by port iss_valid_e2"
+    rdq_iss_ctl  in  {flop}       {rst_n}                        "reset synchronizer flop"
+    rdq_iss_sb   in  {flop}       {rst_n}                        "reset synchronizer flop"
+    rdq_iss_sb   in  {logic 610}  {sb_clear}                     "driven by port rf_wen0, u_cm"
+    rdq_iss_sb   in  {logic 270}  {sb_clear_head}                "driven by u_cb"
+    rdq_iss_sb   in  {logic 330}  {sb_clear_reg}                 "driven by u_cb"
+    rdq_iss_sb   in  {logic 580}  {sb_convert}                   "driven by u_cm"
+    rdq_iss_sb   out {logic 1160} {sb_div0}                      "taken by u_is"
+    rdq_iss_sb   out {logic 1280} {sb_div1}                      "taken by u_is"
+    rdq_iss_sb   out {logic 1270} {sb_div2}                      "taken by u_is"
+    rdq_iss_sb   in  {logic 400}  {sb_div_done}                  "driven by rdq_iss"
+    rdq_iss_sb   in  {logic 690}  {sb_flush}                     "driven by port iss_flush, u_cm"
+    rdq_iss_sb   out {logic 1180} {sb_pending0}                  "taken by u_is"
+    rdq_iss_sb   out {logic 1240} {sb_pending1}                  "taken by u_is"
+    rdq_iss_sb   out {logic 1160} {sb_pending2}                  "taken by u_is"
+    rdq_iss_sb   out {logic 1290} {sb_producer0}                 "taken by u_cb, u_is"
+    rdq_iss_sb   out {logic 1460} {sb_producer1}                 "taken by u_cb, u_is"
+    rdq_iss_sb   out {logic 1490} {sb_producer2}                 "taken by u_cb, u_is"
+    rdq_iss_sb   in  {logic 440}  {sb_query_reg0}                "driven by port rf_raddr0[4], u_is"
+    rdq_iss_sb   in  {logic 120}  {sb_query_reg1}                "driven by port rf_raddr1[4], u_iq"
+    rdq_iss_sb   in  {logic 120}  {sb_query_reg2}                "driven by port rf_raddr2[4], u_iq"
+    rdq_iss_sb   in  {logic 770}  {sb_restore}                   "driven by rdq_iss"
+    rdq_iss_sb   in  {logic 140}  {sb_restore_reg}               "driven by port rf_waddr1[3], u_div"
+    rdq_iss_sb   in  {logic 1080} {sb_set}                       "driven by rdq_iss"
+    rdq_iss_sb   in  {logic 300}  {sb_set_index}                 "driven by u_cb"
+    rdq_iss_sb   in  {logic 130}  {sb_set_reg}                   "driven by u_iq"
+    rdq_iss_iq   out {logic 1610} {iq_dst}                       "taken by u_cb, u_is, u_sb"
+    rdq_iss_iq   in  {logic 690}  {iq_flush}                     "driven by port iss_flush, u_cm"
+    rdq_iss_iq   out {logic 1680} {iq_format}                    "taken by u_ctl, u_dec, u_slot"
+    rdq_iss_iq   in  {logic 990}  {iq_hold}                      "driven by u_cm"
+    rdq_iss_iq   out {logic 1800} {iq_host}                      "taken by u_dec, u_is"
+    rdq_iss_iq   out {logic 1850} {iq_opcode}                    "taken by u_ctl, u_dec, u_slot"
+    rdq_iss_iq   in  {logic 1010} {iq_pop}                       "driven by port iss_obs_is_fire, u_is"
+    rdq_iss_iq   out {logic 1840} {iq_rm}                        "taken by u_dec"
+    rdq_iss_iq   out {logic 1600} {iq_src0}                      "taken by u_is"
+    rdq_iss_iq   out {logic 1790} {iq_src1}                      "taken by port rf_raddr1[2], u_sb"
+    rdq_iss_iq   out {logic 1820} {iq_src2}                      "taken by port rf_raddr2[2], u_sb"
+    rdq_iss_iq   out {logic 950}  {iq_tag}                       "taken by port iss_obs_is_tag[4], u_cb, u_div"
+    rdq_iss_iq   out {logic 1150} {iq_valid}                     "taken by u_is"
+    rdq_iss_iq   in  {logic 950}  {issue_dst}                    "driven by port issue_dst[4]"
+    rdq_iss_iq   in  {logic 950}  {issue_format}                 "driven by port issue_format[2]"
+    rdq_iss_iq   in  {logic 950}  {issue_host}                   "driven by port issue_host[63]"
+    rdq_iss_iq   in  {logic 950}  {issue_opcode}                 "driven by port issue_opcode[5]"
+    rdq_iss_iq   out {logic 950}  {issue_ready}                  "taken by port issue_ready"
+    rdq_iss_iq   in  {logic 950}  {issue_rm}                     "driven by port issue_rm[2]"
+    rdq_iss_iq   in  {logic 950}  {issue_src0}                   "driven by port issue_src0[4]"
+    rdq_iss_iq   in  {logic 950}  {issue_src1}                   "driven by port issue_src1[4]"
+    rdq_iss_iq   in  {logic 950}  {issue_src2}                   "driven by port issue_src2[4]"
+    rdq_iss_iq   in  {logic 950}  {issue_tag}                    "driven by port issue_tag[7]"
+    rdq_iss_iq   in  {logic 950}  {issue_valid}                  "driven by port issue_valid"
+    rdq_iss_iq   in  {flop}       {rst_n}                        "reset synchronizer flop"
+    rdq_iss_is   in  {logic 170}  {cb_empty}                     "driven by u_cb"
+    rdq_iss_is   in  {logic 190}  {cb_full}                      "driven by u_cb"
+    rdq_iss_is   in  {logic 570}  {cb_head_wrcr}                 "driven by u_cb"
+    rdq_iss_is   in  {logic 570}  {cb_pipe_wb}                   "driven by rdq_iss"
+    rdq_iss_is   in  {logic 1110} {cb_read_data0}                "driven by u_cb"
+    rdq_iss_is   in  {logic 810}  {cb_read_data1}                "driven by u_cb"
+    rdq_iss_is   in  {logic 830}  {cb_read_data2}                "driven by u_cb"
+    rdq_iss_is   in  {logic 850}  {cb_read_done0}                "driven by u_cb"
+    rdq_iss_is   in  {logic 770}  {cb_read_done1}                "driven by u_cb"
+    rdq_iss_is   in  {logic 760}  {cb_read_done2}                "driven by u_cb"
+    rdq_iss_is   in  {logic 300}  {cb_tail}                      "driven by u_cb"
+    rdq_iss_is   in  {logic 150}  {ctl_index_e8}                 "driven by u_ctl"
+    rdq_iss_is   in  {logic 550}  {dec_bmul}                     "driven by u_dec"
+    rdq_iss_is   in  {logic 610}  {dec_div}                      "driven by u_dec"
+    rdq_iss_is   in  {logic 660}  {dec_dmul}                     "driven by u_dec"
+    rdq_iss_is   in  {logic 350}  {dec_dst_as_src0}              "driven by u_dec"
+    rdq_iss_is   in  {logic 550}  {dec_engine}                   "driven by u_dec"
+    rdq_iss_is   in  {logic 560}  {dec_load}                     "driven by u_dec"
+    rdq_iss_is   in  {logic 180}  {dec_msize}                    "driven by u_dec"
+    rdq_iss_is   in  {logic 570}  {dec_store}                    "driven by u_dec"
+    rdq_iss_is   in  {logic 550}  {dec_use_src0}                 "driven by u_dec"
+    rdq_iss_is   in  {logic 660}  {dec_use_src1}                 "driven by u_dec"
+    rdq_iss_is   in  {logic 560}  {dec_use_src2}                 "driven by u_dec"
+    rdq_iss_is   in  {logic 610}  {dec_wrcr}                     "driven by u_dec"
+    rdq_iss_is   in  {logic 130}  {iq_dst}                       "driven by u_iq"
+    rdq_iss_is   in  {logic 100}  {iq_host}                      "driven by u_iq"
+    rdq_iss_is   in  {logic 90}   {iq_src0}                      "driven by u_iq"
+    rdq_iss_is   in  {logic 150}  {iq_valid}                     "driven by u_iq"
+    rdq_iss_is   in  {logic 460}  {iss_commit_cm}                "driven by u_cm"
+    rdq_iss_is   in  {logic 1760} {iss_data_e8}                  "driven by port rf_wdata1[127], rdq_iss"
+    rdq_iss_is   in  {logic 400}  {iss_div_early_e8}             "driven by rdq_iss"
+    rdq_iss_is   out {logic 950}  {iss_fire_is}                  "taken by port iss_obs_is_fire, rdq_iss, u_cb, u_iq"
+    rdq_iss_is   out {logic 1660} {iss_host_e1}                  "taken by port iss_host_e1[63], u_ctl"
+    rdq_iss_is   out {logic 760}  {iss_ld_addr}                  "taken by port iss_ld_addr[2]"
+    rdq_iss_is   out {logic 760}  {iss_ld_alloc}                 "taken by port iss_ld_alloc"
+    rdq_iss_is   out {logic 760}  {iss_ld_index}                 "taken by port iss_ld_index[2]"
+    rdq_iss_is   out {logic 760}  {iss_ld_size}                  "taken by port iss_ld_size[1]"
+    rdq_iss_is   out {logic 1520} {iss_reg0_is}                  "taken by port rf_raddr0[4], u_sb"
+    rdq_iss_is   out {logic 1660} {iss_src0_e1}                  "taken by port iss_src0_e1[125], u_ctl"
+    rdq_iss_is   out {logic 1650} {iss_src1_e1}                  "taken by port iss_src1_e1[122]"
+    rdq_iss_is   out {logic 1650} {iss_src2_e1}                  "taken by port iss_src2_e1[126]"
+    rdq_iss_is   out {logic 760}  {iss_st_addr}                  "taken by port iss_st_addr[2]"
+    rdq_iss_is   out {logic 760}  {iss_st_alloc}                 "taken by port iss_st_alloc"
+    rdq_iss_is   out {logic 760}  {iss_st_size}                  "taken by port iss_st_size[1]"
+    rdq_iss_is   out {logic 950}  {iss_stall_struct_is}          "taken by port iss_obs_stall_struct"
+    rdq_iss_is   in  {logic 100}  {iss_trap_pending_q}           "driven by u_cm"
+    rdq_iss_is   in  {logic 690}  {iss_trap_take_cm}             "driven by port iss_flush, u_cm"
+    rdq_iss_is   in  {logic 150}  {ldq_wb_data}                  "driven by port ldq_wb_data[127]"
+    rdq_iss_is   in  {logic 150}  {ldq_wb_index}                 "driven by port ldq_wb_index[3]"
+    rdq_iss_is   in  {logic 150}  {ldq_wb_valid}                 "driven by port ldq_wb_valid"
+    rdq_iss_is   in  {logic 350}  {rf_lq_full}                   "driven by port rf_lq_full"
+    rdq_iss_is   in  {logic 1550} {rf_rdata0}                    "driven by port rf_rdata0[127]"
+    rdq_iss_is   in  {logic 1550} {rf_rdata1}                    "driven by port rf_rdata1[127]"
+    rdq_iss_is   in  {logic 1550} {rf_rdata2}                    "driven by port rf_rdata2[127]"
+    rdq_iss_is   in  {logic 350}  {rf_sq_full}                   "driven by port rf_sq_full"
+    rdq_iss_is   in  {flop}       {rst_n}                        "reset synchronizer flop"
+    rdq_iss_is   in  {logic 730}  {sb_div0}                      "driven by u_sb"
+    rdq_iss_is   in  {logic 410}  {sb_div1}                      "driven by u_sb"
+    rdq_iss_is   in  {logic 420}  {sb_div2}                      "driven by u_sb"
+    rdq_iss_is   in  {logic 730}  {sb_pending0}                  "driven by u_sb"
+    rdq_iss_is   in  {logic 410}  {sb_pending1}                  "driven by u_sb"
+    rdq_iss_is   in  {logic 480}  {sb_pending2}                  "driven by u_sb"
+    rdq_iss_is   in  {logic 680}  {sb_producer0}                 "driven by u_sb"
+    rdq_iss_is   in  {logic 460}  {sb_producer1}                 "driven by u_sb"
+    rdq_iss_is   in  {logic 450}  {sb_producer2}                 "driven by u_sb"
+    rdq_iss_is   in  {logic 160}  {slot_bmul_busy}               "driven by u_slot"
+    rdq_iss_is   in  {logic 250}  {slot_div_busy}                "driven by u_slot"
+    rdq_iss_is   in  {logic 250}  {slot_dmul_busy}               "driven by u_slot"
+    rdq_iss_is   in  {logic 640}  {slot_engine_busy}             "driven by u_slot"
+    rdq_iss_is   in  {logic 290}  {slot_pipe_busy}               "driven by u_slot"
+    rdq_iss_cm   in  {logic 600}  {cb_head_data}                 "driven by u_cb"
+    rdq_iss_cm   in  {logic 330}  {cb_head_dst}                  "driven by u_cb"
+    rdq_iss_cm   in  {logic 390}  {cb_head_early}                "driven by u_cb"
+    rdq_iss_cm   in  {logic 600}  {cb_head_flags}                "driven by u_cb"
+    rdq_iss_cm   in  {logic 560}  {cb_head_host_result}          "driven by u_cb"
+    rdq_iss_cm   in  {logic 570}  {cb_head_ill}                  "driven by u_cb"
+    rdq_iss_cm   in  {logic 570}  {cb_head_load_error}           "driven by u_cb"
+    rdq_iss_cm   in  {logic 750}  {cb_head_rdcr}                 "driven by u_cb"
+    rdq_iss_cm   in  {logic 410}  {cb_head_ready}                "driven by u_cb"
+    rdq_iss_cm   in  {logic 510}  {cb_head_ready_trap}           "driven by u_cb"
+    rdq_iss_cm   in  {logic 540}  {cb_head_ready_write}          "driven by u_cb"
+    rdq_iss_cm   in  {logic 570}  {cb_head_store}                "driven by u_cb"
+    rdq_iss_cm   in  {logic 530}  {cb_head_trap}                 "driven by u_cb"
+    rdq_iss_cm   in  {logic 150}  {cr_enables}                   "driven by port iss_trap_enables[0], u_cr"
+    rdq_iss_cm   in  {logic 110}  {cr_value}                     "driven by u_cr"
+    rdq_iss_cm   out {logic 110}  {iss_cause_cm}                 "taken by u_rq"
+    rdq_iss_cm   out {logic 710}  {iss_commit_cm}                "taken by u_cb, u_is, u_rq"
+    rdq_iss_cm   out {logic 180}  {iss_early_cm}                 "taken by u_div, u_sb"
+    rdq_iss_cm   out {logic 110}  {iss_host_cm}                  "taken by u_rq"
+    rdq_iss_cm   out {logic 70}   {iss_iq_hold}                  "taken by u_iq"
+    rdq_iss_cm   out {logic 340}  {iss_placeholder_cm}           "taken by u_rq"
+    rdq_iss_cm   out {logic 130}  {iss_report_flags_cm}          "taken by u_rq"
+    rdq_iss_cm   out {logic 270}  {iss_retire_cm}                "taken by rdq_iss"
+    rdq_iss_cm   out {logic 750}  {iss_st_commit}                "taken by port iss_st_commit"
+    rdq_iss_cm   out {logic 760}  {iss_st_data}                  "taken by port iss_st_data[97]"
+    rdq_iss_cm   out {logic 90}   {iss_trap_cm}                  "taken by u_rq"
+    rdq_iss_cm   out {logic 1130} {iss_trap_pending_q}           "taken by u_is"
+    rdq_iss_cm   out {logic 1450} {iss_trap_take_cm}             "taken by port iss_flush, rdq_iss, u_cb, u_ctl, u_div, u_iq, u_is, u_sb, u_slot"
+    rdq_iss_cm   out {logic 1100} {rf_waddr0}                    "taken by port rf_waddr0[0], u_div"
+    rdq_iss_cm   out {logic 1100} {rf_wdata0}                    "taken by port rf_wdata0[125]"
+    rdq_iss_cm   out {logic 1100} {rf_wen0}                      "taken by port rf_wen0, u_div, u_sb"
+    rdq_iss_cm   in  {logic 260}  {rq_full}                      "driven by u_rq"
+    rdq_iss_cm   in  {flop}       {rst_n}                        "reset synchronizer flop"
+    rdq_iss_cm   in  {logic 950}  {trap_ack}                     "driven by port trap_ack"
+    rdq_iss_slot in  {flop}       {rst_n}                        "reset synchronizer flop"
+    rdq_iss_slot in  {logic 550}  {slot_bmul}                    "driven by u_dec"
+    rdq_iss_slot out {logic 1170} {slot_bmul_busy}               "taken by u_is"
+    rdq_iss_slot in  {logic 610}  {slot_div}                     "driven by u_dec"
+    rdq_iss_slot out {logic 1220} {slot_div_busy}                "taken by u_is"
+    rdq_iss_slot in  {logic 660}  {slot_dmul}                    "driven by u_dec"
+    rdq_iss_slot out {logic 1210} {slot_dmul_busy}               "taken by u_is"
+    rdq_iss_slot out {logic 1190} {slot_engine_busy}             "taken by u_is"
+    rdq_iss_slot in  {logic 690}  {slot_flush}                   "driven by port iss_flush, u_cm"
+    rdq_iss_slot in  {logic 110}  {slot_format}                  "driven by u_iq"
+    rdq_iss_slot in  {logic 300}  {slot_index}                   "driven by u_cb"
+    rdq_iss_slot out {logic 220}  {slot_inject}                  "taken by u_ctl"
+    rdq_iss_slot out {logic 130}  {slot_inject_div}              "taken by u_ctl"
+    rdq_iss_slot out {logic 70}   {slot_inject_format}           "taken by u_ctl"
+    rdq_iss_slot out {logic 80}   {slot_inject_index}            "taken by u_ctl"
+    rdq_iss_slot out {logic 80}   {slot_inject_opcode}           "taken by u_ctl"
+    rdq_iss_slot out {logic 80}   {slot_inject_rm}               "taken by u_ctl"
+    rdq_iss_slot in  {logic 440}  {slot_k}                       "driven by u_dec"
+    rdq_iss_slot in  {logic 170}  {slot_keep_div}                "driven by u_div"
+    rdq_iss_slot in  {logic 120}  {slot_opcode}                  "driven by u_iq"
+    rdq_iss_slot out {logic 1190} {slot_pipe_busy}               "taken by u_is"
+    rdq_iss_slot in  {logic 1070} {slot_reserve}                 "driven by rdq_iss"
+    rdq_iss_slot in  {logic 230}  {slot_rm}                      "driven by u_dec"
+    rdq_iss_div  out {logic 910}  {div_cancel}                   "taken by port iss_div_cancel"
+    rdq_iss_div  in  {logic 330}  {div_commit_dst}               "driven by u_cb"
+    rdq_iss_div  in  {logic 170}  {div_commit_report}            "driven by u_rq"
+    rdq_iss_div  out {logic 660}  {div_dst}                      "taken by port rf_waddr1[0], u_sb"
+    rdq_iss_div  out {logic 1830} {div_early}                    "taken by rdq_iss, u_cb, u_ctl, u_slot"
+    rdq_iss_div  in  {logic 580}  {div_early_commit}             "driven by u_cm"
+    rdq_iss_div  in  {logic 150}  {div_ec_ok}                    "driven by port div_ec_ok"
+    rdq_iss_div  in  {logic 150}  {div_ec_valid}                 "driven by port div_ec_valid"
+    rdq_iss_div  in  {logic 170}  {div_finish}                   "driven by rdq_iss"
+    rdq_iss_div  out {logic 210}  {div_index}                    "taken by u_cb"
+    rdq_iss_div  in  {logic 1090} {div_issue}                    "driven by rdq_iss"
+    rdq_iss_div  in  {logic 300}  {div_issue_index}              "driven by u_cb"
+    rdq_iss_div  in  {logic 150}  {div_issue_tag}                "driven by port iss_obs_is_tag[5], u_iq"
+    rdq_iss_div  out {logic 200}  {div_mark}                     "taken by u_cb"
+    rdq_iss_div  out {logic 350}  {div_owns_dst}                 "taken by rdq_iss"
+    rdq_iss_div  in  {logic 380}  {div_port0_addr}               "driven by port rf_waddr0[4], u_cm"
+    rdq_iss_div  in  {logic 610}  {div_port0_write}              "driven by port rf_wen0, u_cm"
+    rdq_iss_div  out {logic 320}  {div_report}                   "taken by u_rq"
+    rdq_iss_div  out {logic 950}  {div_tag}                      "taken by port iss_obs_dwb_tag[7]"
+    rdq_iss_div  in  {logic 690}  {div_trap}                     "driven by port iss_flush, u_cm"
+    rdq_iss_div  out {logic 660}  {div_write}                    "taken by port rf_wen1"
+    rdq_iss_div  in  {flop}       {rst_n}                        "reset synchronizer flop"
+    rdq_iss_dec  in  {logic 140}  {cr_rm}                        "driven by u_cr"
+    rdq_iss_dec  out {logic 40}   {dec_arith}                    "taken by u_ctl"
+    rdq_iss_dec  out {logic 1140} {dec_bmul}                     "taken by u_is, u_slot"
+    rdq_iss_dec  out {logic 1170} {dec_div}                      "taken by rdq_iss, u_cb, u_ctl, u_is, u_slot"
+    rdq_iss_dec  out {logic 1210} {dec_dmul}                     "taken by u_is, u_slot"
+    rdq_iss_dec  out {logic 1610} {dec_dst_as_src0}              "taken by u_is"
+    rdq_iss_dec  out {logic 1210} {dec_engine}                   "taken by rdq_iss, u_ctl, u_is"
+    rdq_iss_dec  out {logic 1410} {dec_engine_k}                 "taken by u_slot"
+    rdq_iss_dec  in  {logic 110}  {dec_format}                   "driven by u_iq"
+    rdq_iss_dec  in  {logic 100}  {dec_host_low}                 "driven by u_iq"
+    rdq_iss_dec  out {logic 90}   {dec_host_result}              "taken by u_cb"
+    rdq_iss_dec  in  {logic 100}  {dec_host_rm}                  "driven by u_iq"
+    rdq_iss_dec  out {logic 1220} {dec_load}                     "taken by rdq_iss, u_is"
+    rdq_iss_dec  out {logic 790}  {dec_msize}                    "taken by u_is"
+    rdq_iss_dec  in  {logic 120}  {dec_opcode}                   "driven by u_iq"
+    rdq_iss_dec  out {logic 40}   {dec_pass}                     "taken by u_ctl"
+    rdq_iss_dec  out {logic 100}  {dec_rdcr}                     "taken by u_cb"
+    rdq_iss_dec  in  {logic 100}  {dec_rm}                       "driven by u_iq"
+    rdq_iss_dec  out {logic 70}   {dec_rm_resolved}              "taken by u_ctl, u_slot"
+    rdq_iss_dec  out {logic 1150} {dec_store}                    "taken by u_cb, u_is"
+    rdq_iss_dec  out {logic 160}  {dec_trap_ill}                 "taken by rdq_iss, u_cb"
+    rdq_iss_dec  out {logic 1160} {dec_use_src0}                 "taken by u_is"
+    rdq_iss_dec  out {logic 1190} {dec_use_src1}                 "taken by u_is"
+    rdq_iss_dec  out {logic 1160} {dec_use_src2}                 "taken by u_is"
+    rdq_iss_dec  out {logic 1180} {dec_wrcr}                     "taken by u_cb, u_is"
+    rdq_iss_dec  out {logic 280}  {dec_write_reg}                "taken by rdq_iss, u_cb"
+    rdq_iss_cr   out {logic 2000} {cr_enables}                   "taken by port iss_trap_enables[2], u_cb, u_cm"
+    rdq_iss_cr   out {logic 110}  {cr_rm}                        "taken by u_dec"
+    rdq_iss_cr   in  {logic 720}  {cr_sticky}                    "driven by rdq_iss"
+    rdq_iss_cr   in  {logic 1870} {cr_sticky_flags}              "driven by rdq_iss"
+    rdq_iss_cr   out {logic 300}  {cr_value}                     "taken by u_cm"
+    rdq_iss_cr   in  {logic 740}  {cr_write}                     "driven by rdq_iss"
+    rdq_iss_cr   in  {logic 600}  {cr_write_value}               "driven by u_cb"
+    rdq_iss_cr   in  {flop}       {rst_n}                        "reset synchronizer flop"
+}
+set port_budgets [concat $port_budgets $iss_part_budgets]
+
+# ----------------------------------------------------------------------------
+# Apply
+# ----------------------------------------------------------------------------
+set budgeted {}
+foreach {row_unit direction kind patterns reason} $port_budgets {
+    if {$row_unit ne $unit} {
+        continue
+    }
+    set ports {}
+    foreach pattern $patterns {
+        foreach port [get_ports -quiet $pattern] {
+            if {[get_name $port] eq "clk"} {
+                continue
+            }
+            set port_direction [get_property $port direction]
+            if {($direction eq "in") == ($port_direction eq "input")} {
+                lappend ports $port
+            }
+        }
+    }
+    if {[llength $ports] == 0} {
+        error "port budget of $unit matches no $direction port: $patterns"
+    }
+    lassign [budget_delays $direction $kind] delay_max delay_min
+    if {$direction eq "in"} {
+        set_input_delay -max $delay_max -clock io_clk $ports
+        set_input_delay -min $delay_min -clock io_clk $ports
+    } else {
+        set_output_delay -max $delay_max -clock io_clk $ports
+        set_output_delay -min $delay_min -clock io_clk $ports
+    }
+    foreach port $ports {
+        lappend budgeted [get_name $port]
+    }
+}
+
+# Every port but the clock needs a budget.
+foreach port [concat [all_inputs] [all_outputs]] {
+    set name [get_name $port]
+    if {$name ne "clk" && [lsearch -exact $budgeted $name] < 0} {
+        error "port $name of $unit has no budget"
+    }
+}
+
+# ----------------------------------------------------------------------------
+# Reset
+# ----------------------------------------------------------------------------
+# Reset recovery and removal are not timed until the reset net is buffered
+# in placement, where a hook of the layout takes this exception off.
+if {[llength [get_ports -quiet rst_n]] > 0} {
+    set_false_path -from [get_ports rst_n]
+}
+
+set_load 2.0 [all_outputs]
