@@ -7,7 +7,7 @@
 # ----------------------------------------------------------------------------
 # One check per layout run. rdq_iss is laid out as its submodules, so
 # UNIT=rdq_iss checks each of them against the issue unit's list.
-EQ_ISS_PARTS  := rdq_iss_cb rdq_iss_rq rdq_iss_ctl rdq_iss_sb rdq_iss_iq \
+EQ_ISS_PARTS  := rdq_iss_cb rdq_iss_rq rdq_iss_ctl rdq_iss_sb rdq_iss_iq rdq_iss_is rdq_iss_cm \
                  rdq_iss_slot rdq_iss_div rdq_iss_dec rdq_iss_cr
 EQ_ALL_RUNS   := $(EQ_ISS_PARTS) rdq_rf rdq_unp rdq_aln rdq_add rdq_rnd rdq_pak \
                  rdq_bmul rdq_dmul rdq_div
