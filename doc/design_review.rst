@@ -55,9 +55,11 @@ report register behind the report queue.
      - A separate IS stage selects and forwards operands into the E1 flops,
        and E8 is kept short for forwarding.
      - ``make synth``, slow corner at 2353 ps: the whole design meets the
-       clock by the layout estimate (10.7 ps of slack). The E8 forwarding
-       path into the E1 flops has 250 ps of slack and the E1 unpack
-       endpoints more than 500 ps, before buffer repair.
+       clock by the layout estimate (58.6 ps of slack). Before buffer
+       repair the operand select into the E1 flops has 79.6 ps of slack,
+       and the worst paths lie in the binary multiplier, the align unit and
+       the decimal divider (listed in the README). ``make pnr`` meets setup
+       in every unit at both corners.
    * - DR-4
      - Issue ready derived from the queue state is high in reset and after a
        trap, so operations are lost or run after the trap.
