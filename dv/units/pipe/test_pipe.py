@@ -473,3 +473,26 @@ async def test_mixed_with_add(dut):
     """New operations interleaved with ADD and SUB, so that a stale select
     in any stage shows on its neighbour."""
     await run_ops(dut, "pipe/mixed", tuple(BUILT), 150, directed=False)
+
+
+@cocotb.test()
+async def test_rint_whole(dut):
+    """Binary128 round to integral of operands that are already integral
+    (exponent from 2^112 up) and of zeros, which pass through, next to
+    operands just below 2^112, which are rounded."""
+    rng = seeded("pipe/rint_whole", dut._log)
+    await reset(dut)
+    bias = 16383
+    slots = []
+    for opcode in (defs.OP_RINT, defs.OP_RINTX):
+        for rm in ALL_RM:
+            for sign in (0, 1):
+                slots.append(Slot(opcode, defs.FMT_B128, rm, sign << 127))
+                for exponent in (bias + 110, bias + 111, bias + 112, bias + 113, bias + 200,
+                                 2 * bias):
+                    for fraction in (0, 1, (1 << 112) - 1, rng.getrandbits(112)):
+                        word = (sign << 127) | (exponent << 112) | fraction
+                        slots.append(Slot(opcode, defs.FMT_B128, rm, word))
+    rng.shuffle(slots)
+    checked, errors = await run_stream(dut, slots, rng)
+    report(dut, "pipe/rint_whole", checked, errors)
