@@ -17,8 +17,13 @@ export SDC_FILE        = $(LAYOUT_DIR)/rdq_unit.sdc
 # ----------------------------------------------------------------------------
 # Corners
 # ----------------------------------------------------------------------------
+# Each corner is timed in a timing mode of its own, which the hook
+# pnr_modes.tcl makes at the start of every stage. CORNERS stays empty
+# because its corners would share one mode and cannot be taken back, so
+# the flow reads the libraries of CORNER alone and the hook adds the rest.
 export CORNER          = WC
-export CORNERS         = WC BC
+export CORNERS         =
+export TIMING_CORNERS  = WC BC
 export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
@@ -47,8 +52,17 @@ export HOLD_SLACK_MARGIN  = 10
 # ----------------------------------------------------------------------------
 # Hooks
 # ----------------------------------------------------------------------------
+# Every stage that times the design starts with the modes of the corners.
+# The reset hook makes them too, where it runs before the stage's timing.
+export PRE_FLOORPLAN_TCL                 = $(LAYOUT_DIR)/pnr_modes.tcl
+export PRE_GLOBAL_PLACE_TCL              = $(LAYOUT_DIR)/pnr_modes.tcl
+export PRE_RESIZE_TCL                    = $(LAYOUT_DIR)/pnr_modes.tcl
 export POST_RESIZE_TCL                   = $(LAYOUT_DIR)/pnr_reset.tcl
 export PRE_DETAIL_PLACE_TCL              = $(LAYOUT_DIR)/pnr_reset.tcl
 export PRE_REPAIR_TIMING_POST_PLACE_TCL  = $(LAYOUT_DIR)/pnr_reset.tcl
 export PRE_CTS_TCL                       = $(LAYOUT_DIR)/pnr_reset.tcl
+export PRE_GLOBAL_ROUTE_TCL              = $(LAYOUT_DIR)/pnr_modes.tcl
+export PRE_DETAIL_ROUTE_TCL              = $(LAYOUT_DIR)/pnr_modes.tcl
+export PRE_FILLCELL_TCL                  = $(LAYOUT_DIR)/pnr_modes.tcl
+export PRE_FINAL_REPORT_TCL              = $(LAYOUT_DIR)/pnr_modes.tcl
 export POST_FINAL_REPORT_TCL             = $(LAYOUT_DIR)/pnr_summary.tcl

@@ -64,7 +64,7 @@ puts $summary [format "%-20s %d" cells $cell_count]
 puts $summary [format "%-20s %.3f" area_um2 $cell_area]
 puts $summary [format "%-20s %s" drc $drc_count]
 puts $summary [format "%-20s %d" unrouted $unrouted]
-foreach corner $::env(CORNERS) {
+foreach corner $::env(TIMING_CORNERS) {
     foreach {kind side} {setup max hold min} {
         set wns [worst_slack -$side -corner $corner]
         set tns [total_negative_slack -$side -corner $corner]
@@ -78,7 +78,7 @@ close $summary
 set paths_file $::env(REPORTS_DIR)/rdq_failing_paths.txt
 set channel [open $paths_file w]
 close $channel
-foreach corner $::env(CORNERS) {
+foreach corner $::env(TIMING_CORNERS) {
     foreach side {max min} {
         report_checks -corner $corner -path_delay $side -slack_max 0 \
             -group_path_count 10 -endpoint_path_count 1 -format end >> $paths_file

@@ -18,7 +18,8 @@ if {[info exists ::env(DESIGN_NAME)]} {
 # 425 MHz in picoseconds, as the ASAP7 libraries are. Port delays are
 # given against the virtual clock io_clk, which stands for the clock at
 # the flops of the neighbouring units. The layout gives it the latency of
-# this unit's own tree, as the trees of the top are balanced.
+# this unit's own tree at each corner, as the trees of the top are balanced
+# and a neighbour's flops are on the same tree at the same corner.
 # Jitter does not touch hold, which is checked on one edge, so hold keeps
 # only 20 ps of skew between units.
 set clock_period 2353
