@@ -1,5 +1,5 @@
 # ============================================================================
-# test_top_review.py : divide early commit and memory queue hazards
+# test_top_review.py : divide, trap and memory queue review cases
 # ============================================================================
 
 from fractions import Fraction
@@ -101,8 +101,10 @@ class ReviewBench(Bench):
         super().__init__(dut, seed)
         self.kept = []
         self.tag_of = {}
+        self.accept_at = {}
         self.is_at = {}
         self.write_at = {}
+        self.stalled = set()
 
         accepted = self.issue.accepted
         sample = self.latency.sample
@@ -113,11 +115,14 @@ class ReviewBench(Bench):
                 # Instructions stay referenced so that their ids stay unique
                 self.kept.append(taken[0])
                 self.tag_of[id(taken[0])] = taken[1]
+                self.accept_at[id(taken[0])] = self.cycle
             return taken
 
         def log_sample(cycle, is_fire, is_tag, wb_fire, wb_tags, stall):
             if is_fire:
                 self.is_at[is_tag] = cycle
+            if stall:
+                self.stalled.add(cycle)
             for source in range(self.wb_sources):
                 if wb_fire >> source & 1:
                     self.write_at[(source, wb_tags >> (8 * source) & 0xFF)] = cycle
@@ -130,12 +135,16 @@ class ReviewBench(Bench):
         """Forget the cycles of earlier rounds, whose tags come round again."""
         self.is_at.clear()
         self.write_at.clear()
+        self.stalled.clear()
 
     def issued(self, instr):
         return self.is_at.get(self.tag_of.get(id(instr)))
 
     def written(self, instr, source):
         return self.write_at.get((source, self.tag_of.get(id(instr))))
+
+    def accepted_at(self, instr):
+        return self.accept_at.get(id(instr))
 
 
 async def open_review(dut, name, gap=0.0, ready=1.0, ack_delay=(0, 6), l1_ready=1.0,
@@ -581,3 +590,233 @@ async def test_engine_slot_mix(dut):
         if line.startswith("LATENCY"):
             bench.log.info(f"ENGINE {line}")
     assert bench.latency.stall_cycles > 0, "engine results never caused a structural stall"
+
+
+# ----------------------------------------------------------------------------
+# Issue behind a cancelled divide or decimal multiply
+# ----------------------------------------------------------------------------
+DIVIDES    = ("ddiv16", "ddiv34", "bdiv", "sqrt")
+MULTIPLIES = ("dmul16", "dmul34")
+
+# Opcode, format and sources of each engine class. r6 to r9 hold their own
+# operands, so every class can run in one round without a reload.
+ENGINE_OPS = {
+    "ddiv16": (OP.DIV,  FMT.D64,  DIVIDEND, DIVISOR),
+    "ddiv34": (OP.DIV,  FMT.D128, 6,        7),
+    "bdiv":   (OP.DIV,  FMT.B128, 8,        9),
+    "sqrt":   (OP.SQRT, FMT.B128, 9,        0),
+    "dmul16": (OP.MUL,  FMT.D64,  DIVISOR,  DIVISOR),
+    "dmul34": (OP.MUL,  FMT.D128, 6,        7),
+}
+
+
+def engine_op(label, dst, note):
+    opcode, fmt, first, second = ENGINE_OPS[label]
+    return Instr(opcode, fmt, RM.RNE, first, second, 0, dst, 0, note)
+
+
+def class_latency(label):
+    return PIPE_LATENCY if label == "wrcr" else LATENCY[label]
+
+
+def critical_cycle(follower, cancelled, cancelled_is):
+    """The cycle that decides the follower's wait: the forwarding cycle of a
+    cancelled divide, or the IS cycle at which the follower would meet the
+    cancelled multiply's pipeline slot."""
+    finish = cancelled_is + LATENCY[cancelled]
+    if cancelled in DIVIDES:
+        return finish
+    return finish - class_latency(follower)
+
+
+def expected_issue(arrival, follower, cancelled, cancelled_is):
+    """First cycle from the follower's arrival in IS at which neither the
+    divide engine nor the fourth pipeline stage is still held by the
+    cancelled operation."""
+    finish = cancelled_is + LATENCY[cancelled]
+    slot = finish - 4
+    cycle = arrival
+    while True:
+        engine_held = cancelled in DIVIDES and cycle < finish
+        meets = cycle + class_latency(follower) - 4 == slot
+        if not engine_held and not meets:
+            return cycle
+        cycle += 1
+
+
+def setup_cancel():
+    program = move_in(DIVIDEND, decimal_finite(D64, 0, 1, 0))
+    program += move_in(DIVISOR, decimal_finite(D64, 0, 3, 0))
+    program += move_in(6, decimal_finite(D128, 0, 2, 0)) + move_in(7, decimal_finite(D128, 0, 7, 0))
+    program += move_in(8, b128(1)) + move_in(9, b128(3))
+    program += move_in(ADDEND, decimal_finite(D128, 0, 3, 0))
+    program += move_in(AUGEND, decimal_finite(D128, 0, 5, -1))
+    program += move_in(SIGNALING, decimal_nan(D64, 0, payload=9, signaling=True))
+    program.append(write_control(control_value(NV, 0, RM.RNE)))
+    return program
+
+
+# Cycles from a push to the pushed operation's first cycle in IS, with
+# issue_ready high and an empty issue queue
+PUSH_TO_IS = 2
+MODES = (RM.RTZ, RM.RUP, RM.RDN, RM.RNA, RM.RNE)
+
+
+async def wait_for(bench, condition, limit, what):
+    for _ in range(limit):
+        if condition():
+            return True
+        await bench.wait_cycles(1)
+    bench.error(f"{what} not seen within {limit} cycles")
+    return False
+
+
+async def cancel_round(bench, cancelled, follower, offset, gap, index):
+    """An add traps on a signaling NaN and cancels the younger engine
+    operation behind it. After the acknowledge the follower is offered as
+    early as possible (offset None) or so that it reaches IS offset cycles
+    from the critical cycle. Returns the follower's arrival minus the
+    critical cycle."""
+    await bench.run(move_in(QUOTIENT, SENTINEL) + move_in(READER, SENTINEL ^ index), settle=0)
+    bench.mark()
+    start = bench.cycle
+    history = len(bench.trap_history)
+    stalls_before = bench.latency.stall_cycles
+
+    # Trap and cancelled operation
+    trapping = arith(OP.ADD, FMT.D64, RM.RNE, SIGNALING, SIGNALING, LOADED, note="traps")
+    victim = engine_op(cancelled, QUOTIENT, note=f"{cancelled} cancelled")
+    program = [trapping] + fillers(gap, note="discarded") + [victim]
+    program += fillers(2, start=gap, note="discarded")
+    bench.push(program)
+    acked = await wait_for(bench, lambda: len(bench.trap_history) > history
+                           and bench.trap_history[history].acked is not None, 400,
+                           f"acknowledge of the trap before the cancelled {cancelled}")
+    victim_is = bench.issued(victim)
+    if not acked or victim_is is None:
+        bench.error(f"{cancelled} then {follower}: the {cancelled} did not leave IS before the "
+                    f"trap, so nothing was cancelled")
+        await bench.drain(settle=0)
+        return None
+    critical = critical_cycle(follower, cancelled, victim_is)
+
+    # Follower
+    if follower == "wrcr":
+        mode = MODES[index % len(MODES)]
+        after = write_control(control_value(NV, 0, mode), note=f"WRCR behind {cancelled}")
+    else:
+        after = engine_op(follower, READER, note=f"{follower} behind {cancelled}")
+    if offset is not None:
+        while bench.cycle < critical + offset - PUSH_TO_IS:
+            await bench.wait_cycles(1)
+    bench.push([after])
+    await bench.drain(settle=0)
+    end = bench.cycle
+
+    arrival = bench.accepted_at(after) + 1
+    issued = bench.issued(after)
+    wanted = expected_issue(arrival, follower, cancelled, victim_is)
+    stalls = sorted(cycle for cycle in bench.stalled if start <= cycle <= end)
+    counted = bench.latency.stall_cycles - stalls_before
+    bench.log.info(f"CANCEL cancelled={cancelled} follower={follower} gap={gap} "
+                   f"cancelled_is={victim_is} critical={critical} arrival={arrival} "
+                   f"relative={arrival - critical} is={issued} expected_is={wanted} "
+                   f"stall_struct={counted} expected_stall={wanted - arrival}")
+    case = f"{follower} behind a cancelled {cancelled} (arrival {arrival - critical:+d})"
+    if issued != wanted:
+        bench.error(f"{case}: IS in cycle {issued}, expected {wanted} (cancelled operation in "
+                    f"IS in cycle {victim_is}, follower first in IS in cycle {arrival})")
+    if stalls != list(range(arrival, wanted)) or counted != wanted - arrival:
+        bench.error(f"{case}: obs_stall_struct high in cycles {stalls} ({counted} counted), "
+                    f"expected {arrival} to {wanted - 1}")
+
+    # The cancelled operation writes nothing, also after its result was due
+    due = victim_is + LATENCY[cancelled]
+    while bench.cycle <= due + 2:
+        await bench.wait_cycles(1)
+    for source, name in ((WB_PIPE, "obs_wb_fire"), (WB_DIVIDE, "obs_dwb_fire")):
+        written = bench.written(victim, source)
+        if written is not None:
+            bench.error(f"{case}: {name} wrote the cancelled {cancelled} in cycle {written}")
+    record = bench.trap_history[history]
+    if record.reported is None:
+        bench.error(f"{case}: the trap report was not seen")
+    program = read_out(QUOTIENT) + read_out(READER)
+    if follower == "wrcr":
+        program.append(read_control(note=f"after the WRCR behind {cancelled}"))
+    await bench.run(program, settle=0)
+    return arrival - critical
+
+
+async def run_cancel_cases(dut, name, cases, required):
+    """cases: (cancelled, follower, offset, gap). required: arrivals
+    relative to the critical cycle that each (cancelled, follower) pair, or
+    each cancelled class with follower None, must reach, so that the sweep
+    shows both sides of the boundary."""
+    bench = await open_review(dut, name, ack_delay=(0, 2))
+    await bench.run(setup_cancel(), settle=0)
+    reached = {}
+    for index, (cancelled, follower, offset, gap) in enumerate(cases):
+        relative = await cancel_round(bench, cancelled, follower, offset, gap, index)
+        if relative is not None:
+            for pair in ((cancelled, follower), (cancelled, None)):
+                reached.setdefault(pair, set()).add(relative)
+    for pair, relatives in required.items():
+        missing = sorted(set(relatives) - reached.get(pair, set()))
+        what = f"{pair[1] or 'any follower'} behind a cancelled {pair[0]}"
+        bench.log.info(f"CANCEL sweep {what} reached {sorted(reached.get(pair, ()))}")
+        if missing:
+            bench.error(f"{what}: arrivals {missing} relative to the critical cycle were not "
+                        f"reached")
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_cancelled_div_next_div(dut):
+    """A divide or square root behind a divide or square root that a trap
+    cancelled, of every pair of classes. The follower is in IS exactly in
+    the cycle the cancelled result would have been forwarded, or on arrival
+    when that is later, and obs_stall_struct is high in every cycle of the
+    wait and in no other."""
+    offsets = (None, -1, 0, 1)
+    cases = [(cancelled, follower, offsets[(first + second) % 4], second % 3)
+             for first, cancelled in enumerate(DIVIDES)
+             for second, follower in enumerate(DIVIDES)]
+    required = {(cancelled, None): (-1, 0) for cancelled in DIVIDES}
+    await run_cancel_cases(dut, "test_cancelled_div_next_div", cases, required)
+
+
+@cocotb.test()
+async def test_cancelled_div_wrcr(dut):
+    """WRCR behind a divide or square root that a trap cancelled. The
+    completion buffer is empty after the trap, so the WRCR waits only for
+    the divide engine and is in IS in the cancelled result's forwarding
+    cycle."""
+    cases = [(cancelled, "wrcr", offset, gap)
+             for cancelled in DIVIDES for gap, offset in enumerate((None, -1, 0))]
+    required = {(cancelled, "wrcr"): (-1, 0) for cancelled in DIVIDES}
+    await run_cancel_cases(dut, "test_cancelled_div_wrcr", cases, required)
+
+
+@cocotb.test()
+async def test_cancelled_dmul_next_div(dut):
+    """A divide or square root behind a decimal64 or decimal128 multiply
+    that a trap cancelled. The divide engine is free, and only a decimal64
+    divide can meet the cancelled decimal128 result's pipeline slot, which
+    costs it one cycle."""
+    cases = [(cancelled, follower, None, 1) for cancelled in MULTIPLIES for follower in DIVIDES]
+    cases += [("dmul34", "ddiv16", offset, 3) for offset in (-1, 0, 1)]
+    required = {("dmul34", "ddiv16"): (-1, 0, 1)}
+    await run_cancel_cases(dut, "test_cancelled_dmul_next_div", cases, required)
+
+
+@cocotb.test()
+async def test_cancelled_dmul_wrcr(dut):
+    """WRCR behind a decimal64 or decimal128 multiply that a trap cancelled.
+    The WRCR does not wait for the multiplier, but it must not take the
+    pipeline's fourth stage in the cycle the cancelled result would have
+    reached it."""
+    cases = [(cancelled, "wrcr", offset, gap)
+             for cancelled in MULTIPLIES for gap, offset in enumerate((None, -1, 0, 1))]
+    required = {(cancelled, "wrcr"): (-1, 0, 1) for cancelled in MULTIPLIES}
+    await run_cancel_cases(dut, "test_cancelled_dmul_wrcr", cases, required)
