@@ -278,5 +278,6 @@ report register behind the report queue.
      - The specification states that a cancelled operation keeps its unit
        and pipeline slot until its result would have been forwarded, and
        that the next divide can be in IS in the forwarding cycle.
-     - no test checks the issue cycle after a cancelled divide yet
-       (known issue)
+     - ``test_top_review`` (``test_cancelled_div_next_div``,
+       ``test_cancelled_div_wrcr``, ``test_cancelled_dmul_next_div``,
+       ``test_cancelled_dmul_wrcr``)
