@@ -35,6 +35,8 @@ QUOTIENT   = 10
 READER     = 11
 LOAD_READ  = 12
 OVERWRITE  = 13
+WIDE_D64   = 14
+WIDE_D128  = 15
 FILLERS    = list(range(16, 24))
 LOAD_DSTS  = list(range(24, 32))
 
@@ -621,25 +623,29 @@ def class_latency(label):
 
 def critical_cycle(follower, cancelled, cancelled_is):
     """The cycle that decides the follower's wait: the forwarding cycle of a
-    cancelled divide, or the IS cycle at which the follower would meet the
+    cancelled divide, the cycle a decimal multiply frees the multiplier for
+    the next one, or the IS cycle at which the follower would meet the
     cancelled multiply's pipeline slot."""
     finish = cancelled_is + LATENCY[cancelled]
     if cancelled in DIVIDES:
         return finish
+    if follower in MULTIPLIES:
+        return finish - 4
     return finish - class_latency(follower)
 
 
 def expected_issue(arrival, follower, cancelled, cancelled_is):
     """First cycle from the follower's arrival in IS at which neither the
-    divide engine nor the fourth pipeline stage is still held by the
-    cancelled operation."""
+    divide engine, the decimal multiplier nor the fourth pipeline stage is
+    still held by the older operation."""
     finish = cancelled_is + LATENCY[cancelled]
     slot = finish - 4
     cycle = arrival
     while True:
-        engine_held = cancelled in DIVIDES and cycle < finish
+        engine_held = cancelled in DIVIDES and follower not in MULTIPLIES and cycle < finish
+        multiplier_held = cancelled in MULTIPLIES and follower in MULTIPLIES and cycle < slot
         meets = cycle + class_latency(follower) - 4 == slot
-        if not engine_held and not meets:
+        if not engine_held and not multiplier_held and not meets:
             return cycle
         cycle += 1
 
@@ -652,6 +658,8 @@ def setup_cancel():
     program += move_in(ADDEND, decimal_finite(D128, 0, 3, 0))
     program += move_in(AUGEND, decimal_finite(D128, 0, 5, -1))
     program += move_in(SIGNALING, decimal_nan(D64, 0, payload=9, signaling=True))
+    program += move_in(WIDE_D64, decimal_finite(D64, 0, D64.max_coefficient - 2, -3))
+    program += move_in(WIDE_D128, decimal_finite(D128, 1, D128.max_coefficient - 6, 5))
     program.append(write_control(control_value(NV, 0, RM.RNE)))
     return program
 
@@ -669,6 +677,27 @@ async def wait_for(bench, condition, limit, what):
         await bench.wait_cycles(1)
     bench.error(f"{what} not seen within {limit} cycles")
     return False
+
+
+def judge_follower(bench, what, case, older, older_is, follower, after, critical, window,
+                   stalls_before):
+    """The follower must be in IS exactly in the expected cycle, with
+    obs_stall_struct high in every cycle of its wait and in no other."""
+    arrival = bench.accepted_at(after) + 1
+    issued = bench.issued(after)
+    wanted = expected_issue(arrival, follower, older, older_is)
+    stalls = sorted(cycle for cycle in bench.stalled if window[0] <= cycle <= window[1])
+    counted = bench.latency.stall_cycles - stalls_before
+    bench.log.info(f"{what} older={older} follower={follower} older_is={older_is} "
+                   f"critical={critical} arrival={arrival} relative={arrival - critical} "
+                   f"is={issued} expected_is={wanted} stall_struct={counted} "
+                   f"expected_stall={wanted - arrival}")
+    if issued != wanted:
+        bench.error(f"{case}: IS in cycle {issued}, expected {wanted} (older operation in "
+                    f"IS in cycle {older_is}, follower first in IS in cycle {arrival})")
+    if stalls != list(range(arrival, wanted)) or counted != wanted - arrival:
+        bench.error(f"{case}: obs_stall_struct high in cycles {stalls} ({counted} counted), "
+                    f"expected {arrival} to {wanted - 1}")
 
 
 async def cancel_round(bench, cancelled, follower, offset, gap, index):
@@ -711,24 +740,11 @@ async def cancel_round(bench, cancelled, follower, offset, gap, index):
             await bench.wait_cycles(1)
     bench.push([after])
     await bench.drain(settle=0)
-    end = bench.cycle
 
     arrival = bench.accepted_at(after) + 1
-    issued = bench.issued(after)
-    wanted = expected_issue(arrival, follower, cancelled, victim_is)
-    stalls = sorted(cycle for cycle in bench.stalled if start <= cycle <= end)
-    counted = bench.latency.stall_cycles - stalls_before
-    bench.log.info(f"CANCEL cancelled={cancelled} follower={follower} gap={gap} "
-                   f"cancelled_is={victim_is} critical={critical} arrival={arrival} "
-                   f"relative={arrival - critical} is={issued} expected_is={wanted} "
-                   f"stall_struct={counted} expected_stall={wanted - arrival}")
     case = f"{follower} behind a cancelled {cancelled} (arrival {arrival - critical:+d})"
-    if issued != wanted:
-        bench.error(f"{case}: IS in cycle {issued}, expected {wanted} (cancelled operation in "
-                    f"IS in cycle {victim_is}, follower first in IS in cycle {arrival})")
-    if stalls != list(range(arrival, wanted)) or counted != wanted - arrival:
-        bench.error(f"{case}: obs_stall_struct high in cycles {stalls} ({counted} counted), "
-                    f"expected {arrival} to {wanted - 1}")
+    judge_follower(bench, "CANCEL", case, cancelled, victim_is, follower, after, critical,
+                   (start, bench.cycle), stalls_before)
 
     # The cancelled operation writes nothing, also after its result was due
     due = victim_is + LATENCY[cancelled]
@@ -748,22 +764,75 @@ async def cancel_round(bench, cancelled, follower, offset, gap, index):
     return arrival - critical
 
 
-async def run_cancel_cases(dut, name, cases, required):
-    """cases: (cancelled, follower, offset, gap). required: arrivals
-    relative to the critical cycle that each (cancelled, follower) pair, or
-    each cancelled class with follower None, must reach, so that the sweep
-    shows both sides of the boundary."""
+# Operands of the completing multiplies, whose products are inexact
+PRODUCT_OPS = {
+    "dmul16": (OP.MUL, FMT.D64,  WIDE_D64,  WIDE_D64),
+    "dmul34": (OP.MUL, FMT.D128, WIDE_D128, WIDE_D128),
+}
+
+
+def product(label, dst, note):
+    opcode, fmt, first, second = PRODUCT_OPS[label]
+    return Instr(opcode, fmt, RM.RNE, first, second, 0, dst, 0, note)
+
+
+async def plain_round(bench, older, follower, offset, index):
+    """A decimal multiply that completes, and a decimal multiply behind it,
+    offered with it (offset None) or so that it reaches IS offset cycles
+    from the cycle the older result reaches the pipeline. Returns the
+    follower's arrival minus that cycle."""
+    await bench.run(move_in(QUOTIENT, SENTINEL) + move_in(READER, SENTINEL ^ index), settle=0)
+    bench.mark()
+    start = bench.cycle
+    stalls_before = bench.latency.stall_cycles
+
+    leader = product(older, QUOTIENT, note=f"{older} ahead of {follower}")
+    after = product(follower, READER, note=f"{follower} behind {older}")
+    if offset is None:
+        bench.push([leader, after])
+    else:
+        bench.push([leader])
+    if not await wait_for(bench, lambda: bench.issued(leader) is not None, 40,
+                          f"IS of the {older}"):
+        await bench.drain(settle=0)
+        return None
+    leader_is = bench.issued(leader)
+    critical = critical_cycle(follower, older, leader_is)
+    if offset is not None:
+        while bench.cycle < critical + offset - PUSH_TO_IS:
+            await bench.wait_cycles(1)
+        bench.push([after])
+    await bench.drain(settle=0)
+
+    arrival = bench.accepted_at(after) + 1
+    case = f"{follower} behind {older} (arrival {arrival - critical:+d})"
+    judge_follower(bench, "PLAIN", case, older, leader_is, follower, after, critical,
+                   (start, bench.cycle), stalls_before)
+    if bench.written(leader, WB_PIPE) != leader_is + LATENCY[older]:
+        bench.error(f"{case}: the {older} wrote in cycle {bench.written(leader, WB_PIPE)}, "
+                    f"expected {leader_is + LATENCY[older]}")
+    await bench.run(read_out(QUOTIENT) + read_out(READER), settle=0)
+    return arrival - critical
+
+
+async def run_cancel_cases(dut, name, cases, required, play=cancel_round):
+    """cases: (cancelled, follower, offset, gap), or (older, follower,
+    offset) for plain_round. required: arrivals relative to the critical
+    cycle that each (cancelled, follower) pair, or each cancelled class with
+    follower None, must reach, so that the sweep shows both sides of the
+    boundary."""
     bench = await open_review(dut, name, ack_delay=(0, 2))
     await bench.run(setup_cancel(), settle=0)
     reached = {}
-    for index, (cancelled, follower, offset, gap) in enumerate(cases):
-        relative = await cancel_round(bench, cancelled, follower, offset, gap, index)
+    for index, (cancelled, follower, *rest) in enumerate(cases):
+        relative = await play(bench, cancelled, follower, *rest, index=index)
         if relative is not None:
             for pair in ((cancelled, follower), (cancelled, None)):
                 reached.setdefault(pair, set()).add(relative)
     for pair, relatives in required.items():
         missing = sorted(set(relatives) - reached.get(pair, set()))
-        what = f"{pair[1] or 'any follower'} behind a cancelled {pair[0]}"
+        older = f"a cancelled {pair[0]}" if play is cancel_round else pair[0]
+        what = f"{pair[1] or 'any follower'} behind {older}"
         bench.log.info(f"CANCEL sweep {what} reached {sorted(reached.get(pair, ()))}")
         if missing:
             bench.error(f"{what}: arrivals {missing} relative to the critical cycle were not "
@@ -820,3 +889,31 @@ async def test_cancelled_dmul_wrcr(dut):
              for cancelled in MULTIPLIES for gap, offset in enumerate((None, -1, 0, 1))]
     required = {(cancelled, "wrcr"): (-1, 0, 1) for cancelled in MULTIPLIES}
     await run_cancel_cases(dut, "test_cancelled_dmul_wrcr", cases, required)
+
+
+@cocotb.test()
+async def test_dmul_next_dmul(dut):
+    """A decimal64 or decimal128 multiply behind one of either width that
+    completes. The follower is in IS exactly in the cycle the older result
+    reaches the pipeline, 20 cycles after a decimal64 and 38 after a
+    decimal128 multiply, or on arrival when that is later."""
+    cases = [(older, follower, offset)
+             for older in MULTIPLIES for follower in MULTIPLIES
+             for offset in (None, -1, 0, 1)]
+    required = {(older, follower): (-1, 0, 1)
+                for older in MULTIPLIES for follower in MULTIPLIES}
+    await run_cancel_cases(dut, "test_dmul_next_dmul", cases, required, play=plain_round)
+
+
+@cocotb.test()
+async def test_cancelled_dmul_next_dmul(dut):
+    """A decimal64 or decimal128 multiply behind one of either width that a
+    trap cancelled. The cancelled multiply keeps the multiplier until its
+    result would have reached the pipeline, and the follower is in IS in
+    that cycle."""
+    cases = [(cancelled, follower, offset, gap)
+             for cancelled in MULTIPLIES for follower in MULTIPLIES
+             for gap, offset in enumerate((None, -1, 0, 1))]
+    required = {(cancelled, follower): (-1, 0, 1)
+                for cancelled in MULTIPLIES for follower in MULTIPLIES}
+    await run_cancel_cases(dut, "test_cancelled_dmul_next_dmul", cases, required)
