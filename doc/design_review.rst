@@ -17,7 +17,8 @@ R8 were found in a third review, of the plan's change that sends divide
 results through the pipeline and of the memory queue interface. Row R9 was
 found while that change was brought up at the top level. Rows R10 to R14 were
 found in a fourth review, of the change that drives the retire port from a
-report register behind the report queue.
+report register behind the report queue. Row R15 is a case that the fix of
+row R14 left open.
 
 .. list-table::
    :header-rows: 1
@@ -281,3 +282,14 @@ report register behind the report queue.
      - ``test_top_review`` (``test_cancelled_div_next_div``,
        ``test_cancelled_div_wrcr``, ``test_cancelled_dmul_next_div``,
        ``test_cancelled_dmul_wrcr``)
+   * - R15
+     - The specification did not say whether the next decimal multiply can
+       be in IS in the cycle its predecessor's result reaches the pipeline,
+       so its issue cycle and stall count behind a plain or cancelled
+       decimal multiply could not be predicted.
+     - unmeasurable
+     - The specification states that the next decimal multiply can be in IS
+       in that cycle, 20 cycles after a D64 ``MUL`` and 38 after a D128
+       ``MUL``, also behind a cancelled one.
+     - ``test_top_review`` (``test_dmul_next_dmul``,
+       ``test_cancelled_dmul_next_dmul``)

@@ -160,7 +160,8 @@ in ``make test``.
      - a Python L1 model with delays of 0 to 50 cycles
    * - Review cases of the divide path and the memory queues
      - ``test_top_review``
-     - the tests named in rows R1 to R9 and R14 of ``doc/design_review.rst``
+     - the tests named in rows R1 to R9, R14 and R15 of
+       ``doc/design_review.rst``
    * - Issue behind a cancelled divide or decimal multiply
      - ``test_top_review`` (``test_cancelled_div_next_div``,
        ``test_cancelled_div_wrcr``, ``test_cancelled_dmul_next_div``,
@@ -169,6 +170,14 @@ in ``make test``.
        root or ``WRCR`` that arrives before, in and after the cycle the
        cancelled result would have been forwarded or would have met its
        pipeline slot, and no result write of the cancelled operation
+   * - Decimal multiply behind a decimal multiply
+     - ``test_top_review`` (``test_dmul_next_dmul``,
+       ``test_cancelled_dmul_next_dmul``)
+     - exact IS cycle and ``obs_stall_struct`` cycles of a D64 or D128
+       ``MUL`` behind one of either width that completes or that a trap
+       cancelled, offered as early as possible and arriving one cycle
+       before, in and one cycle after the cycle the older result reaches
+       (or would have reached) the pipeline
    * - Synthesized netlist
      - ``make gls``: ``test_top_xstart`` and ``test_random_mixed`` of
        ``test_top_random`` on the ASAP7 cell models, outside ``make test``

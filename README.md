@@ -215,10 +215,6 @@ Verification:
 - The exact offer cycle of a report is checked only for stores and
   early-committed divides, because the commit cycle of other operations is
   not visible at the ports (review row R10).
-- No test checks the issue cycle of a decimal multiply behind a cancelled
-  decimal multiply. The specification holds the multiplier until the result
-  reaches the pipeline but does not say whether the next multiply can be in
-  IS in that cycle, as it does for the divide engine.
 - A full report queue behind a divide that is still running cannot be
   reached, because at most about 57 reports commit during a divide.
 - The engine proofs check that no placeholder waits without a completer in
