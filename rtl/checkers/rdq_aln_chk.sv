@@ -1,0 +1,75 @@
+// ============================================================================
+// rdq_aln_chk.sv : exponent field ranges at the align unit E2
+// ============================================================================
+
+module rdq_aln_chk (
+    clk,
+    rst_n,
+    valid_e2,
+    format_e2,
+    op0_class_e2,
+    op0_exp_e2,
+    op1_class_e2,
+    op1_exp_e2
+);
+
+  `include "rdq_defs.vh"
+
+  localparam integer CHK_CLS_W = 3;
+
+  // Largest field plus one that the E2 sums take exactly
+  localparam [RDQ_EXP_W-1:0] CHK_DEC_LIMIT = 16'h4000;
+  localparam [RDQ_EXP_W-1:0] CHK_BIN_LIMIT = 16'h8000;
+
+  input logic clk;
+  input logic rst_n;
+  input logic valid_e2;
+  input logic [RDQ_FMT_W-1:0] format_e2;
+  input logic [CHK_CLS_W-1:0] op0_class_e2;
+  input logic [RDQ_EXP_W-1:0] op0_exp_e2;
+  input logic [CHK_CLS_W-1:0] op1_class_e2;
+  input logic [RDQ_EXP_W-1:0] op1_exp_e2;
+
+  // --------------------------------------------------------------------------
+  // Operand kinds
+  // --------------------------------------------------------------------------
+  wire chk_bin_e2 = (format_e2 == RDQ_FMT_B64) || (format_e2 == RDQ_FMT_B128);
+  wire chk_fin0_e2 = (op0_class_e2 == RDQ_CL_ZERO) || (op0_class_e2 == RDQ_CL_SUB) ||
+      (op0_class_e2 == RDQ_CL_NORM);
+  wire chk_fin1_e2 = (op1_class_e2 == RDQ_CL_ZERO) || (op1_class_e2 == RDQ_CL_SUB) ||
+      (op1_class_e2 == RDQ_CL_NORM);
+
+  // --------------------------------------------------------------------------
+  // Exponent fields
+  // --------------------------------------------------------------------------
+  // The E2 target, floor and shift sums are formed from the fields in 16
+  // bits and read their sign bits, which stay exact only within these
+  // ranges. NaN and infinity operands leave by the special path.
+  a_op0_dec_field :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_e2 && !chk_bin_e2 && chk_fin0_e2 |-> op0_exp_e2 < CHK_DEC_LIMIT);
+
+  a_op1_dec_field :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_e2 && !chk_bin_e2 && chk_fin1_e2 |-> op1_exp_e2 < CHK_DEC_LIMIT);
+
+  a_op0_bin_field :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_e2 && chk_bin_e2 && chk_fin0_e2 |-> op0_exp_e2 < CHK_BIN_LIMIT);
+
+  a_op1_bin_field :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_e2 && chk_bin_e2 && chk_fin1_e2 |-> op1_exp_e2 < CHK_BIN_LIMIT);
+
+endmodule
+
+bind rdq_aln rdq_aln_chk u_aln_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .valid_e2    (iss_valid_e2),
+    .format_e2   (iss_format_e2),
+    .op0_class_e2(op0_class_e2),
+    .op0_exp_e2  (op0_exp_e2),
+    .op1_class_e2(op1_class_e2),
+    .op1_exp_e2  (op1_exp_e2)
+);

@@ -1,0 +1,103 @@
+// ============================================================================
+// rdq_rnd_chk.sv : round position and field ranges at the rounder
+// ============================================================================
+
+module rdq_rnd_chk (
+    clk,
+    rst_n,
+    valid_e6,
+    opcode_e6,
+    format_e6,
+    spec_e6,
+    rpos_e6,
+    valid_e7,
+    opcode_e7,
+    format_e7,
+    spec_e7,
+    spec_class_e7,
+    brint_e7,
+    spec_exp_e7
+);
+
+  `include "rdq_defs.vh"
+
+  localparam integer CHK_CLS_W = 3;
+  localparam integer CHK_POS_W = 8;
+
+  // Limits taken exactly by the restructured E6 and E7 logic
+  localparam [CHK_POS_W-1:0] CHK_DEC_POS_LIMIT = 8'd64;
+  localparam [RDQ_EXP_W-1:0] CHK_DEC_LIMIT = 16'h4000;
+  localparam [RDQ_EXP_W-1:0] CHK_BIN_LIMIT = 16'h8000;
+
+  input logic clk;
+  input logic rst_n;
+  input logic valid_e6;
+  input logic [RDQ_OPC_W-1:0] opcode_e6;
+  input logic [RDQ_FMT_W-1:0] format_e6;
+  input logic spec_e6;
+  input logic [CHK_POS_W-1:0] rpos_e6;
+  input logic valid_e7;
+  input logic [RDQ_OPC_W-1:0] opcode_e7;
+  input logic [RDQ_FMT_W-1:0] format_e7;
+  input logic spec_e7;
+  input logic [CHK_CLS_W-1:0] spec_class_e7;
+  input logic brint_e7;
+  input logic [RDQ_EXP_W-1:0] spec_exp_e7;
+
+  // --------------------------------------------------------------------------
+  // Result kinds
+  // --------------------------------------------------------------------------
+  wire chk_int_e6 = (opcode_e6 == RDQ_OP_CVTFS) || (opcode_e6 == RDQ_OP_CVTFU);
+  wire chk_dec_e6 = !chk_int_e6 && ((format_e6 == RDQ_FMT_D64) || (format_e6 == RDQ_FMT_D128));
+
+  wire chk_int_e7 = (opcode_e7 == RDQ_OP_CVTFS) || (opcode_e7 == RDQ_OP_CVTFU);
+  wire chk_bin_e7 = (format_e7 == RDQ_FMT_B64) || (format_e7 == RDQ_FMT_B128);
+  wire chk_fin_e7 = (spec_class_e7 == RDQ_CL_ZERO) || (spec_class_e7 == RDQ_CL_NORM);
+  wire chk_pass_e7 = valid_e7 && spec_e7 && chk_fin_e7 && !chk_int_e7;
+
+  // --------------------------------------------------------------------------
+  // E6 round position
+  // --------------------------------------------------------------------------
+  // The coefficient shifter takes the low six bits of a decimal position,
+  // while the tininess and carry masks decode all eight.
+  a_dec_rpos :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_e6 && !spec_e6 && chk_dec_e6 |-> rpos_e6 < CHK_DEC_POS_LIMIT);
+
+  // --------------------------------------------------------------------------
+  // E7 exponent fields
+  // --------------------------------------------------------------------------
+  // A finite operand passed through, and a binary round to integral, carry
+  // their exponent field in the preferred exponent.
+  a_pass_dec_field :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_pass_e7 && !chk_bin_e7 |-> spec_exp_e7 < CHK_DEC_LIMIT);
+
+  a_pass_bin_field :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_pass_e7 && chk_bin_e7 |-> spec_exp_e7 < CHK_BIN_LIMIT);
+
+  a_rint_bin_field :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_e7 && !spec_e7 && brint_e7 |-> spec_exp_e7 < CHK_BIN_LIMIT);
+
+endmodule
+
+// The rounder has no valid of its own, so the checker is placed at the top,
+// where the stage valids are.
+bind rdq_top rdq_rnd_chk u_rnd_chk (
+    .clk          (clk),
+    .rst_n        (rst_sync_n),
+    .valid_e6     (iss_valid_e6),
+    .opcode_e6    (iss_opcode_e6),
+    .format_e6    (iss_format_e6),
+    .spec_e6      (add_spec_e6),
+    .rpos_e6      (add_rpos_e6),
+    .valid_e7     (iss_valid_e7),
+    .opcode_e7    (iss_opcode_e7),
+    .format_e7    (iss_format_e7),
+    .spec_e7      (u_rnd.rnd_spec_e7),
+    .spec_class_e7(u_rnd.rnd_spec_class_e7),
+    .brint_e7     (u_rnd.rnd_brint_e7),
+    .spec_exp_e7  (u_rnd.rnd_spec_exp_e7)
+);
