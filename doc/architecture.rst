@@ -319,7 +319,10 @@ The multiplier resolves its product fully before E4, so ``bmul_carry_e4`` and
 ``bmul_cin_e4`` are zero. Products whose window exponent would pass the
 binary range the rounder handles are sent as 2^143 with sticky at the
 largest such exponent, and products far below the subnormal range as a round
-bit and sticky, so the round position always lies inside the window.
+bit and sticky, so the round position always lies inside the window. The
+sticky of such a folded product is a constant 1, which holds because both
+``nsig_e2`` inputs have bit 112 set. The bound checker ``rdq_bmul_chk``
+asserts this at the start of every binary128 multiply and FMA.
 
 ``rdq_dmul`` retires one multiplier digit per iteration into a decimal
 carry-save accumulator for exactly 16 or 34 iterations, and selects the

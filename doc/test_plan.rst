@@ -174,6 +174,9 @@ in ``make test``.
      - ``make mutants`` (``dv/mutants/mutants.tsv``)
      - deliberate one-line faults applied to copies of the RTL, each run
        against the test module its row names
+   * - Datapath input ranges
+     - bound assertions of section 5, in every top-level test
+     - ranges that the align, round and binary multiply logic take as given
 
 3  Cover Points
 ===============
@@ -473,3 +476,41 @@ built operation and format with trap enables and resets under traffic.
 The divider unit test ``test_ddiv_lzc_pairs`` (every pair of leading-zero
 counts 0 to 33) belongs to the divider's unit testbench and is not written
 yet.
+
+5  Datapath Range Assertions
+============================
+
+Parts of the align unit's E2 logic, the rounder's E6 and E7 logic and the
+binary multiplier are exact only for the operands that the unpack unit
+makes. The bound assertions below check those ranges in every top-level test
+and in the unit benches that compile ``rtl/rdq_chk.f``. Each one only checks
+a valid operation in the stage named, and only where the range is used.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Assertion
+     - Checker
+     - Condition
+   * - ``a_op0_dec_field``, ``a_op1_dec_field``
+     - ``rdq_aln_chk``
+     - E2, decimal format, finite operand: ``op0_exp_e2`` and
+       ``op1_exp_e2`` below 2^14
+   * - ``a_op0_bin_field``, ``a_op1_bin_field``
+     - ``rdq_aln_chk``
+     - E2, binary format, finite operand: the same fields below 2^15
+   * - ``a_dec_rpos``
+     - ``rdq_rnd_chk``
+     - E6, decimal rounding, not a special result: ``add_rpos_e6`` below 64
+   * - ``a_pass_dec_field``, ``a_pass_bin_field``
+     - ``rdq_rnd_chk``
+     - E7, finite special result: ``rnd_spec_exp_e7`` below 2^14 for a
+       decimal format and 2^15 for a binary one
+   * - ``a_rint_bin_field``
+     - ``rdq_rnd_chk``
+     - E7, binary round to integral: ``rnd_spec_exp_e7`` below 2^15
+   * - ``a_op0_normalized``, ``a_op1_normalized``
+     - ``rdq_bmul_chk``
+     - E2 start of a binary128 multiply or FMA, subnormal or normal
+       operand: bit 112 of ``unp0_nsig_e2`` and ``unp1_nsig_e2`` set
