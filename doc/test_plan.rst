@@ -483,8 +483,11 @@ yet.
 Parts of the align unit's E2 logic, the rounder's E6 and E7 logic and the
 binary multiplier are exact only for the operands that the unpack unit
 makes. The bound assertions below check those ranges in every top-level test
-and in the unit benches that compile ``rtl/rdq_chk.f``. Each one only checks
-a valid operation in the stage named, and only where the range is used.
+and in the unit benches that compile ``rtl/rdq_chk.f``. Each one checks a
+valid operation in the stage named, and only where the range is used. Moves,
+memory and control operations are left out, because their operand bundles
+hold raw register bits. Operand 1 is checked for the two-operand operations
+(``ADD`` to ``SAMEQ``) only.
 
 .. list-table::
    :header-rows: 1
@@ -502,7 +505,8 @@ a valid operation in the stage named, and only where the range is used.
      - E2, binary format, finite operand: the same fields below 2^15
    * - ``a_dec_rpos``
      - ``rdq_rnd_chk``
-     - E6, decimal rounding, not a special result: ``add_rpos_e6`` below 64
+     - E6, decimal result that leaves through the rounder, not a special
+       result: ``add_rpos_e6`` below 64
    * - ``a_pass_dec_field``, ``a_pass_bin_field``
      - ``rdq_rnd_chk``
      - E7, finite special result: ``rnd_spec_exp_e7`` below 2^14 for a

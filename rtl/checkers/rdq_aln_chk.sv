@@ -6,6 +6,7 @@ module rdq_aln_chk (
     clk,
     rst_n,
     valid_e2,
+    opcode_e2,
     format_e2,
     op0_class_e2,
     op0_exp_e2,
@@ -24,6 +25,7 @@ module rdq_aln_chk (
   input logic clk;
   input logic rst_n;
   input logic valid_e2;
+  input logic [RDQ_OPC_W-1:0] opcode_e2;
   input logic [RDQ_FMT_W-1:0] format_e2;
   input logic [CHK_CLS_W-1:0] op0_class_e2;
   input logic [RDQ_EXP_W-1:0] op0_exp_e2;
@@ -33,11 +35,17 @@ module rdq_aln_chk (
   // --------------------------------------------------------------------------
   // Operand kinds
   // --------------------------------------------------------------------------
+  // Moves, memory and control operations carry raw register bits, which
+  // may still be unknown, and only the two-operand operations read the
+  // field of operand 1.
+  wire chk_float_e2 = (opcode_e2 <= RDQ_OP_CPSGN) || (opcode_e2 == RDQ_OP_CVTW) ||
+      (opcode_e2 == RDQ_OP_CVTN) || (opcode_e2 == RDQ_OP_CVTFS) || (opcode_e2 == RDQ_OP_CVTFU);
+  wire chk_pair_e2 = (opcode_e2 <= RDQ_OP_SAMEQ);
   wire chk_bin_e2 = (format_e2 == RDQ_FMT_B64) || (format_e2 == RDQ_FMT_B128);
-  wire chk_fin0_e2 = (op0_class_e2 == RDQ_CL_ZERO) || (op0_class_e2 == RDQ_CL_SUB) ||
-      (op0_class_e2 == RDQ_CL_NORM);
-  wire chk_fin1_e2 = (op1_class_e2 == RDQ_CL_ZERO) || (op1_class_e2 == RDQ_CL_SUB) ||
-      (op1_class_e2 == RDQ_CL_NORM);
+  wire chk_fin0_e2 = chk_float_e2 && ((op0_class_e2 == RDQ_CL_ZERO) ||
+      (op0_class_e2 == RDQ_CL_SUB) || (op0_class_e2 == RDQ_CL_NORM));
+  wire chk_fin1_e2 = chk_pair_e2 && ((op1_class_e2 == RDQ_CL_ZERO) ||
+      (op1_class_e2 == RDQ_CL_SUB) || (op1_class_e2 == RDQ_CL_NORM));
 
   // --------------------------------------------------------------------------
   // Exponent fields
@@ -67,6 +75,7 @@ bind rdq_aln rdq_aln_chk u_aln_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .valid_e2    (iss_valid_e2),
+    .opcode_e2   (iss_opcode_e2),
     .format_e2   (iss_format_e2),
     .op0_class_e2(op0_class_e2),
     .op0_exp_e2  (op0_exp_e2),

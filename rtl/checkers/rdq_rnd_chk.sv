@@ -47,13 +47,27 @@ module rdq_rnd_chk (
   // --------------------------------------------------------------------------
   // Result kinds
   // --------------------------------------------------------------------------
+  // Operations whose result leaves through the rounder. Moves, memory,
+  // control and host results carry no rounded value.
+  function automatic logic chk_rounded(input logic [RDQ_OPC_W-1:0] opcode);
+    case (opcode)
+      RDQ_OP_ADD, RDQ_OP_SUB, RDQ_OP_MIN, RDQ_OP_MAX, RDQ_OP_QUANT, RDQ_OP_RINT, RDQ_OP_RINTX,
+      RDQ_OP_SCALEB, RDQ_OP_LOGB, RDQ_OP_NEG, RDQ_OP_ABS, RDQ_OP_CPSGN, RDQ_OP_MUL, RDQ_OP_FMA,
+      RDQ_OP_DIV, RDQ_OP_SQRT, RDQ_OP_CVTW, RDQ_OP_CVTN, RDQ_OP_CVTSF, RDQ_OP_CVTUF:
+      chk_rounded = 1'b1;
+      default: chk_rounded = 1'b0;
+    endcase
+  endfunction
+
   wire chk_int_e6 = (opcode_e6 == RDQ_OP_CVTFS) || (opcode_e6 == RDQ_OP_CVTFU);
-  wire chk_dec_e6 = !chk_int_e6 && ((format_e6 == RDQ_FMT_D64) || (format_e6 == RDQ_FMT_D128));
+  wire chk_dec_e6 = chk_rounded(opcode_e6) && !chk_int_e6 &&
+      ((format_e6 == RDQ_FMT_D64) || (format_e6 == RDQ_FMT_D128));
 
   wire chk_int_e7 = (opcode_e7 == RDQ_OP_CVTFS) || (opcode_e7 == RDQ_OP_CVTFU);
   wire chk_bin_e7 = (format_e7 == RDQ_FMT_B64) || (format_e7 == RDQ_FMT_B128);
   wire chk_fin_e7 = (spec_class_e7 == RDQ_CL_ZERO) || (spec_class_e7 == RDQ_CL_NORM);
-  wire chk_pass_e7 = valid_e7 && spec_e7 && chk_fin_e7 && !chk_int_e7;
+  wire chk_live_e7 = valid_e7 && chk_rounded(opcode_e7);
+  wire chk_pass_e7 = chk_live_e7 && spec_e7 && chk_fin_e7 && !chk_int_e7;
 
   // --------------------------------------------------------------------------
   // E6 round position
@@ -79,7 +93,7 @@ module rdq_rnd_chk (
 
   a_rint_bin_field :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_e7 && !spec_e7 && brint_e7 |-> spec_exp_e7 < CHK_BIN_LIMIT);
+      chk_live_e7 && !spec_e7 && brint_e7 |-> spec_exp_e7 < CHK_BIN_LIMIT);
 
 endmodule
 
