@@ -484,9 +484,9 @@ Parts of the align unit's E2 logic, the rounder's E6 and E7 logic and the
 binary multiplier are exact only for the operands that the unpack unit
 makes. The bound assertions below check those ranges in every top-level test
 and in the unit benches that compile ``rtl/rdq_chk.f``. Each one checks a
-valid operation in the stage named, and only where the range is used. Moves,
-memory and control operations are left out, because their operand bundles
-hold raw register bits. Operand 1 is checked for the two-operand operations
+valid operation in the stage named, and only where the range is used. Sign
+operations, moves, memory and control operations are left out, because their
+results pass around the datapath as raw register bits. Operand 1 is checked for the two-operand operations
 (``ADD`` to ``SAMEQ``) only.
 
 .. list-table::

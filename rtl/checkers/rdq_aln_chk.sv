@@ -35,10 +35,10 @@ module rdq_aln_chk (
   // --------------------------------------------------------------------------
   // Operand kinds
   // --------------------------------------------------------------------------
-  // Moves, memory and control operations carry raw register bits, which
-  // may still be unknown, and only the two-operand operations read the
-  // field of operand 1.
-  wire chk_float_e2 = (opcode_e2 <= RDQ_OP_CPSGN) || (opcode_e2 == RDQ_OP_CVTW) ||
+  // Sign operations, moves, memory and control operations pass raw
+  // register bits around the datapath, and those may still be unknown.
+  // Only the two-operand operations read the field of operand 1.
+  wire chk_float_e2 = (opcode_e2 <= RDQ_OP_CLASS) || (opcode_e2 == RDQ_OP_CVTW) ||
       (opcode_e2 == RDQ_OP_CVTN) || (opcode_e2 == RDQ_OP_CVTFS) || (opcode_e2 == RDQ_OP_CVTFU);
   wire chk_pair_e2 = (opcode_e2 <= RDQ_OP_SAMEQ);
   wire chk_bin_e2 = (format_e2 == RDQ_FMT_B64) || (format_e2 == RDQ_FMT_B128);

@@ -47,13 +47,14 @@ module rdq_rnd_chk (
   // --------------------------------------------------------------------------
   // Result kinds
   // --------------------------------------------------------------------------
-  // Operations whose result leaves through the rounder. Moves, memory,
-  // control and host results carry no rounded value.
+  // Operations whose result leaves through the rounder. Sign operations,
+  // moves, memory, control and host results carry no rounded value, and
+  // the sign operations reach E6 with a round position of 64 or more.
   function automatic logic chk_rounded(input logic [RDQ_OPC_W-1:0] opcode);
     case (opcode)
       RDQ_OP_ADD, RDQ_OP_SUB, RDQ_OP_MIN, RDQ_OP_MAX, RDQ_OP_QUANT, RDQ_OP_RINT, RDQ_OP_RINTX,
-      RDQ_OP_SCALEB, RDQ_OP_LOGB, RDQ_OP_NEG, RDQ_OP_ABS, RDQ_OP_CPSGN, RDQ_OP_MUL, RDQ_OP_FMA,
-      RDQ_OP_DIV, RDQ_OP_SQRT, RDQ_OP_CVTW, RDQ_OP_CVTN, RDQ_OP_CVTSF, RDQ_OP_CVTUF:
+      RDQ_OP_SCALEB, RDQ_OP_LOGB, RDQ_OP_MUL, RDQ_OP_FMA, RDQ_OP_DIV, RDQ_OP_SQRT, RDQ_OP_CVTW,
+      RDQ_OP_CVTN, RDQ_OP_CVTSF, RDQ_OP_CVTUF:
       chk_rounded = 1'b1;
       default: chk_rounded = 1'b0;
     endcase
