@@ -115,11 +115,11 @@ module rdq_rf_mem (
       mreq_tag   <= {RDQ_MTAG_W{1'b0}};
     end else if (mreq_open) begin
       mreq_valid <= sq_send_valid || lq_req_valid;
-      if (mreq_take_store) begin
+      if (sq_send_valid) begin
         mreq_write <= 1'b1;
         mreq_size  <= sq_send_size;
         mreq_tag   <= {RDQ_MTAG_W{1'b0}};
-      end else if (mreq_take_load) begin
+      end else if (lq_req_valid) begin
         mreq_write <= 1'b0;
         mreq_size  <= lq_req_size;
         mreq_tag   <= lq_req_tag;
@@ -128,12 +128,14 @@ module rdq_rf_mem (
   end
 
   always @(posedge clk) begin
-    if (mreq_take_store) begin
-      mreq_addr  <= sq_send_addr;
-      mreq_wdata <= sq_send_data;
-    end else if (mreq_take_load) begin
-      mreq_addr  <= lq_req_addr;
-      mreq_wdata <= {RDQ_DATA_W{1'b0}};
+    if (mreq_open) begin
+      if (sq_send_valid) begin
+        mreq_addr  <= sq_send_addr;
+        mreq_wdata <= sq_send_data;
+      end else if (lq_req_valid) begin
+        mreq_addr  <= lq_req_addr;
+        mreq_wdata <= {RDQ_DATA_W{1'b0}};
+      end
     end
   end
 

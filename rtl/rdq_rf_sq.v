@@ -90,7 +90,7 @@ module rdq_rf_sq (
       // A trap drops every store that has not committed
       if (iss_flush) begin
         sq_tail_q <= sq_commit_next;
-      end else if (sq_alloc) begin
+      end else if (iss_st_alloc) begin
         sq_tail_q <= sq_tail_q + 1'b1;
       end
     end
@@ -151,10 +151,8 @@ module rdq_rf_sq (
           done_q  <= 1'b0;
         end else if (commit_hit) begin
           done_q <= 1'b1;
-        end else if (iss_flush && !done_q) begin
-          valid_q <= 1'b0;
-        end else if (alloc_hit) begin
-          valid_q <= 1'b1;
+        end else if ((iss_flush && !done_q) || alloc_hit) begin
+          valid_q <= alloc_hit;
         end
       end
 
