@@ -314,16 +314,11 @@ module rdq_ddiv (
   );
 
   always @(posedge clk) begin
-    if (ddiv_setup) begin
-      ddiv_rem_dig_it <= ddiv_rem_init_e3;
-      ddiv_rem_car_it <= {(RDIG - 1) {1'b0}};
-      ddiv_quo_it     <= {RDQ_WIN_W{1'b0}};
-      ddiv_quom_it    <= {RDQ_WIN_W{1'b0}};
-    end else if (ddiv_step) begin
-      ddiv_rem_dig_it <= ddiv_rem_dig_next;
-      ddiv_rem_car_it <= ddiv_rem_car_next;
-      ddiv_quo_it     <= ddiv_quo_next;
-      ddiv_quom_it    <= ddiv_quom_next;
+    if (ddiv_setup | ddiv_step) begin
+      ddiv_rem_dig_it <= ddiv_setup ? ddiv_rem_init_e3 : ddiv_rem_dig_next;
+      ddiv_rem_car_it <= ddiv_setup ? {(RDIG - 1) {1'b0}} : ddiv_rem_car_next;
+      ddiv_quo_it     <= ddiv_setup ? {RDQ_WIN_W{1'b0}} : ddiv_quo_next;
+      ddiv_quom_it    <= ddiv_setup ? {RDQ_WIN_W{1'b0}} : ddiv_quom_next;
     end
   end
 
