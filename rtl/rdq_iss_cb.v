@@ -168,10 +168,8 @@ module rdq_iss_cb (
         cb_head_q        <= cb_head_q + 1'b1;
         cb_head_onehot_q <= {cb_head_onehot_q[RDQ_CB_DEPTH-2:0], cb_head_onehot_q[RDQ_CB_DEPTH-1]};
       end
-      if (cb_alloc && !cb_commit) begin
-        cb_count_q <= cb_count_q + 1'b1;
-      end else if (cb_commit && !cb_alloc) begin
-        cb_count_q <= cb_count_q - 1'b1;
+      if (cb_alloc != cb_commit) begin
+        cb_count_q <= cb_alloc ? cb_count_q + 1'b1 : cb_count_q - 1'b1;
       end
     end
   end

@@ -126,10 +126,8 @@ module rdq_iss_iq (
   wire iq_second_load = iq_push && (iq_count_q != 2'd0) && !(iq_count_q == 2'd1 && iq_pop);
 
   always @(posedge clk) begin
-    if (iq_head_shift) begin
-      iq_head_q <= iq_second_q;
-    end else if (iq_head_load) begin
-      iq_head_q <= iq_in;
+    if (iq_head_shift || iq_head_load) begin
+      iq_head_q <= iq_head_shift ? iq_second_q : iq_in;
     end
     if (iq_second_load) begin
       iq_second_q <= iq_in;

@@ -92,10 +92,8 @@ module rdq_iss_rq (
       if (rq_pop) begin
         rq_head_q <= rq_head_q + 1'b1;
       end
-      if (rq_push && !rq_pop) begin
-        rq_count_q <= rq_count_q + 1'b1;
-      end else if (rq_pop && !rq_push) begin
-        rq_count_q <= rq_count_q - 1'b1;
+      if (rq_push != rq_pop) begin
+        rq_count_q <= rq_push ? rq_count_q + 1'b1 : rq_count_q - 1'b1;
       end
     end
   end
@@ -131,10 +129,8 @@ module rdq_iss_rq (
       if (rq_st_pop) begin
         rq_st_head_q <= rq_st_head_q + 1'b1;
       end
-      if (rq_st_push && !rq_st_pop) begin
-        rq_st_count_q <= rq_st_count_q + 1'b1;
-      end else if (rq_st_pop && !rq_st_push) begin
-        rq_st_count_q <= rq_st_count_q - 1'b1;
+      if (rq_st_push != rq_st_pop) begin
+        rq_st_count_q <= rq_st_push ? rq_st_count_q + 1'b1 : rq_st_count_q - 1'b1;
       end
     end
   end
