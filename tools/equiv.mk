@@ -53,7 +53,8 @@ $(EQ_DIR)/%/result.txt: FORCE
 	    $(call eq_hints,$*) $(EQ_LIBS)
 
 # Every run is checked, then the summary lists one line each. A run without
-# a result line counts as not proved.
+# a result line counts as not proved. Every job takes the unknowns of the
+# reference as free, and a run whose RTL has an x source ends as x source.
 pnr-equiv:
 	@$(if $(EQ_RUNS),,echo "no unit to check"; exit 1)
 	@mkdir -p $(EQ_DIR)

@@ -69,11 +69,14 @@ if ! gatesyn ref --top "$unit" "${lib_words[@]}" --findings "$work/in/ref.findin
     exit 1
 fi
 
-# Reads of x, undriven nets and case pragmas leave the reference open there,
-# and the job must then let an x of the reference take any value.
+# Unknowns of the reference are free, so the netlist must agree whatever an
+# x holds. An x source in the RTL (x, z, undriven nets, case pragmas) fails
+# the run with its findings listed, and there is no fallback to dont_care.
 golden_x=free
 if grep -q -E '^(x|z|undriven|full_case|parallel_case) ' "$work/in/ref.findings"; then
-    golden_x=dont_care
+    grep -E '^(x|z|undriven|full_case|parallel_case) ' "$work/in/ref.findings" | sed 's/^/    /'
+    finish "x source" "the reference has unknown values, see $work/in/ref.findings"
+    exit 1
 fi
 if grep -q -E '^(stop|latch) ' "$work/in/ref.findings"; then
     grep -E '^(stop|latch) ' "$work/in/ref.findings" | sed 's/^/    /'
