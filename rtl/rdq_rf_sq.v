@@ -142,6 +142,8 @@ module rdq_rf_sq (
       wire                   leave_hit = sq_accept && (sq_head_index == entry);
 
       // Valid and committed flags
+      // A trap clears an entry that has not committed. alloc_hit is low in a
+      // trap cycle, so one test with alloc_hit as the value covers both.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           valid_q <= 1'b0;
