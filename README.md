@@ -227,10 +227,15 @@ Verification:
 - The operand source at issue (register file, buffer entry or forward) is
   not collected as a cover point.
 - The equivalence check of the larger units needs the synthesis stages as
-  hints. Without them the divide engine ended undecided after 2306 s. For
-  `rdq_rf`, `rdq_div` and the `rdq_iss` parts `cb`, `iq` and `rq`, the RTL
-  has cases without a default, and the check treats their unknown values as
-  don't-care, which is a weaker claim than for the other runs.
+  hints. Without them the divide engine ended undecided after 2306 s.
+- The 20 routed runs proved equal include `rdq_rf`, `rdq_div` and the
+  `rdq_iss` parts `cb`, `iq` and `rq`, whose proofs were run on their RTL
+  before its unknown values were removed and treated those values as
+  don't-care. Every check now takes
+  unknown values as free and fails on RTL that has any. The synthesized
+  netlists of these five units were proved equal to the new RTL in this way
+  (`make pnr-equiv` with `PNR_NETLIST=build/synth/%/%.v`), but their routed
+  netlists have not been checked again.
 - The gate-level run keeps the latency monitor and the issue queue checks
   off, because the netlist keeps no observation nets.
 - Under Verilator the testbench's checks for X on outputs cannot fail, so
