@@ -90,7 +90,7 @@ module rdq_rf_sq (
       // A trap drops every store that has not committed
       if (iss_flush) begin
         sq_tail_q <= sq_commit_next;
-      end else if (sq_alloc) begin
+      end else if (iss_st_alloc) begin
         sq_tail_q <= sq_tail_q + 1'b1;
       end
     end
@@ -142,6 +142,8 @@ module rdq_rf_sq (
       wire                   leave_hit = sq_accept && (sq_head_index == entry);
 
       // Valid and committed flags
+      // A trap clears an entry that has not committed. alloc_hit is low in a
+      // trap cycle, so one test with alloc_hit as the value covers both.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           valid_q <= 1'b0;
@@ -151,10 +153,8 @@ module rdq_rf_sq (
           done_q  <= 1'b0;
         end else if (commit_hit) begin
           done_q <= 1'b1;
-        end else if (iss_flush && !done_q) begin
-          valid_q <= 1'b0;
-        end else if (alloc_hit) begin
-          valid_q <= 1'b1;
+        end else if ((iss_flush && !done_q) || alloc_hit) begin
+          valid_q <= alloc_hit;
         end
       end
 
