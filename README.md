@@ -88,9 +88,9 @@ that measured it. Timing figures are for ASAP7 at 2353 ps (425 MHz).
 | Pipeline issue while a divide runs            | keeps issuing   | 0.98 per cycle (one slot per divide)       | test        |
 | Top-level, unit and model tests               | all pass        | 464 passed, 0 failed, no known failure listed; `test_rint_whole`, added after that run, passes on its own                                    | test        |
 | Seed sweep, 20 seeds                          | no mismatch, spread 0 | 280 tests, 722,436 operations, 0 mismatches, spread 0 for every class, on an earlier tree (see below) | sweep |
-| Clock, full design synthesized                | 425 MHz         | met by the layout estimate (58.6 ps), 172,030 cells; -32.7 ps before buffer repair (known issues)                                    | synth       |
-| Clock, placed and routed per unit             | 425 MHz, WC and BC, setup and hold | 19 of 21 runs pass; every net routed, 0 router violations, setup met everywhere; hold at BC missed on `rdq_iss_ctl` (-17.8 ps) and the whole-`rdq_iss` check (-65.0 ps)           | pnr         |
-| Routed netlists equal to the RTL              | every run       | 20 of 20 routed runs proved equal (the ten units, `rdq_iss` as its eleven parts)                                    | pnr-equiv   |
+| Clock, full design synthesized                | 425 MHz         | met by the layout estimate (27.3 ps), 172,361 cells; -194.2 ps before buffer repair (known issues) | synth |
+| Clock, placed and routed per unit             | 425 MHz, WC and BC, setup and hold | 21 of 21 runs pass; every net routed, 0 router violations, no negative setup or hold slack at WC or BC | pnr |
+| Routed netlists equal to the RTL              | every run       | 20 of 20 routed runs proved equal, unknown values free in every run (the nine units, `rdq_iss` as its eleven parts) | pnr-equiv |
 | Synthesized top, one mixed top-level test     | passes          | passes (`test_random_mixed`, 165 operations, 0 mismatches) | gls |
 | Synthesized top from X, control outputs after reset | all known | all known in each of the 64 cycles after reset (`test_top_xstart` on the netlist)                                  | gls         |
 | Line and branch coverage, all tests           | 90 %            | 99.9 % lines (2,467 of 2,470), 100.0 % branches (1,134 of 1,134); top-level tests alone 99.9 % and 99.9 %                                    | coverage    |
@@ -131,56 +131,62 @@ latency has no fixed value.
 
 `make pnr` synthesizes, places and routes each unit on its own on ASAP7 at
 2353 ps, and checks setup and hold at the slow (WC) and fast (BC) corners.
+Each corner is timed in a timing mode of its own, so the port clock takes
+that corner's clock tree latency in hold repair and in the final report.
 Port delays come from the stage that drives or takes each port at the top
 and are listed in `syn/rdq_unit.sdc`. `rdq_iss` passes 40,000 cells, so its
 eleven submodules run apart, and a run of the whole unit serves as a check of
-its own glue logic. The figures below are slack in ps from `make pnr`.
+its own glue logic. The figures below are slack in ps from `make pnr` on the
+release RTL, and the wall time of each run with 2 threads.
 
-| Run            | Synthesis cells | Routed cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Result |
-|----------------|-----------------|--------------|------------|----------|---------|----------|---------|-----|----------|--------|
-| rdq_iss_cb     | 13,138          | 16,648       | 2,271.6    | 27.4     | 15.9    | 179.2    | 18.8    | 0   | 0        | pass   |
-| rdq_iss_rq     | 19,319          | 21,391       | 3,074.7    | 132.7    | 21.3    | 236.4    | 20.6    | 0   | 0        | pass   |
-| rdq_iss_ctl    | 3,474           | 4,904        | 653.9      | 7.4      | 21.9    | 155.2    | -17.8   | 0   | 0        | fail   |
-| rdq_iss_is     | 1,972           | 5,028        | 537.0      | 105.3    | 16.6    | 195.9    | 11.1    | 0   | 0        | pass   |
-| rdq_iss_cm     | 364             | 469          | 37.8       | 147.0    | 10.0    | 193.2    | 10.0    | 0   | 0        | pass   |
-| rdq_iss_sb     | 1,717           | 1,852        | 244.6      | 125.1    | 31.8    | 275.6    | 21.2    | 0   | 0        | pass   |
-| rdq_iss_iq     | 650             | 1,265        | 155.4      | 135.0    | 20.3    | 292.6    | 11.9    | 0   | 0        | pass   |
-| rdq_iss_slot   | 499             | 594          | 78.5       | 229.6    | 11.9    | 386.3    | 16.9    | 0   | 0        | pass   |
-| rdq_iss_div    | 93              | 163          | 18.7       | 240.5    | 25.0    | 342.1    | 13.4    | 0   | 0        | pass   |
-| rdq_iss_dec    | 85              | 137          | 11.3       | 96.8     | 84.9    | 285.4    | 47.5    | 0   | 0        | pass   |
-| rdq_iss_cr     | 101             | 138          | 12.9       | 66.1     | 22.6    | 171.4    | 18.0    | 0   | 0        | pass   |
-| rdq_rf         | 28,146          | 36,883       | 5,392.4    | 147.5    | 16.7    | 232.8    | 17.0    | 0   | 0        | pass   |
-| rdq_unp        | 2,441           | 3,569        | 392.3      | 110.3    | 15.3    | 281.6    | 12.2    | 0   | 0        | pass   |
-| rdq_aln        | 8,415           | 11,098       | 1,293.5    | 327.2    | 15.4    | 611.2    | 11.9    | 0   | 0        | pass   |
-| rdq_add        | 8,513           | 12,937       | 1,414.7    | 444.5    | 23.9    | 760.9    | 9.5     | 0   | 0        | pass   |
-| rdq_rnd        | 10,388          | 12,522       | 1,424.5    | 132.9    | 34.4    | 321.3    | 13.0    | 0   | 0        | pass   |
-| rdq_pak        | 699             | 1,013        | 93.1       | 308.7    | 82.1    | 1,093.0  | 44.6    | 0   | 0        | pass   |
-| rdq_bmul       | 27,896          | 31,132       | 3,829.9    | 227.0    | 29.5    | 451.4    | 10.5    | 0   | 0        | pass   |
-| rdq_dmul       | 15,953          | 19,325       | 2,383.1    | 228.3    | 23.5    | 454.6    | 13.3    | 0   | 0        | pass   |
-| rdq_div        | 22,342          | 25,853       | 3,247.0    | 50.2     | 21.7    | 357.5    | 12.9    | 0   | 0        | pass   |
-| rdq_iss, whole | 41,930          | 54,239       | 7,159.3    | 11.8     | 20.7    | 192.3    | -65.0   | 0   | 0        | fail   |
+| Run            | Synthesis cells | Routed cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Result | Wall time (s) |
+|----------------|-----------------|--------------|------------|----------|---------|----------|---------|-----|----------|--------|---------------|
+| rdq_iss_cb     | 13,145          | 15,227       | 2,144.0    | 78.6     | 41.6    | 237.9    | 18.8    | 0   | 0        | pass   | 95            |
+| rdq_iss_rq     | 19,312          | 20,885       | 3,026.7    | 272.8    | 38.5    | 363.0    | 21.5    | 0   | 0        | pass   | 124           |
+| rdq_iss_ctl    | 3,474           | 4,226        | 588.7      | 60.6     | 32.3    | 157.3    | 10.5    | 0   | 0        | pass   | 65            |
+| rdq_iss_is     | 1,972           | 3,649        | 422.9      | 189.5    | 18.7    | 265.0    | 17.1    | 0   | 0        | pass   | 57            |
+| rdq_iss_cm     | 364             | 469          | 37.8       | 147.0    | 10.0    | 193.2    | 10.0    | 0   | 0        | pass   | 41            |
+| rdq_iss_sb     | 1,717           | 1,848        | 244.4      | 165.7    | 36.9    | 314.1    | 28.8    | 0   | 0        | pass   | 57            |
+| rdq_iss_iq     | 650             | 891          | 121.0      | 252.1    | 21.4    | 327.4    | 18.5    | 0   | 0        | pass   | 43            |
+| rdq_iss_slot   | 499             | 568          | 76.0       | 261.9    | 31.9    | 419.3    | 21.3    | 0   | 0        | pass   | 42            |
+| rdq_iss_div    | 93              | 160          | 18.5       | 256.8    | 22.3    | 342.1    | 19.1    | 0   | 0        | pass   | 23            |
+| rdq_iss_dec    | 85              | 137          | 11.3       | 96.8     | 84.9    | 285.4    | 47.5    | 0   | 0        | pass   | 24            |
+| rdq_iss_cr     | 101             | 138          | 12.9       | 82.5     | 36.6    | 170.5    | 24.8    | 0   | 0        | pass   | 27            |
+| rdq_rf         | 28,230          | 33,146       | 5,071.7    | 270.2    | 39.9    | 379.1    | 17.4    | 0   | 0        | pass   | 240           |
+| rdq_unp        | 2,441           | 2,924        | 329.4      | 245.7    | 32.3    | 324.7    | 23.3    | 0   | 0        | pass   | 32            |
+| rdq_aln        | 8,415           | 9,550        | 1,153.3    | 334.9    | 30.8    | 656.0    | 12.7    | 0   | 0        | pass   | 51            |
+| rdq_add        | 8,513           | 10,532       | 1,191.4    | 470.2    | 29.1    | 817.2    | 10.5    | 0   | 0        | pass   | 42            |
+| rdq_rnd        | 10,388          | 11,773       | 1,355.7    | 295.5    | 8.7     | 373.2    | 10.0    | 0   | 0        | pass   | 62            |
+| rdq_pak        | 699             | 1,013        | 93.1       | 308.7    | 82.1    | 1,093.0  | 44.6    | 0   | 0        | pass   | 26            |
+| rdq_bmul       | 27,896          | 29,863       | 3,723.7    | 274.2    | 39.1    | 475.9    | 13.5    | 0   | 0        | pass   | 93            |
+| rdq_dmul       | 15,953          | 17,427       | 2,202.3    | 435.0    | 25.2    | 518.0    | 14.5    | 0   | 0        | pass   | 65            |
+| rdq_div        | 22,298          | 24,197       | 3,110.1    | 215.8    | 38.1    | 418.6    | 15.6    | 0   | 0        | pass   | 149           |
+| rdq_iss, whole | 41,360          | 47,643       | 6,713.4    | 123.6    | 45.5    | 209.9    | 9.8     | 0   | 0        | pass   | 249           |
 
 ## Known issues
 
 Timing and layout:
 
-- `make pnr` misses hold at the fast corner on two runs: `rdq_iss_ctl`
-  (-17.8 ps, from `ctl_rm_q` to the `ctl_*_all` outputs) and the check run
-  of the whole `rdq_iss` (-65.0 ps, from `u_ctl.ctl_rm_q` to `iss_rm_e2`).
-  The port clock has one latency for both corners, so the hold check at BC
-  captures with the WC clock tree latency while the flop launches with the BC
-  one. Hold repair cannot pad these outputs because their setup windows are
-  tight. Two attempts were made. Timing each corner with its own latency
-  needs per-corner timing modes in the layout flow, which were not tried.
-- Before buffer repair the full design misses the clock by 32.7 ps (total
-  -168.5 ps, `make synth`), from `u_bmul.bmul_take_e2` to
-  `u_bmul.bmul_sum_e4[143]`, 40 levels. After repair it meets the clock by
-  the layout estimate. Two attempts were made. The best figure seen was
-  -17.5 ps on an intermediate tree. Synthesis trades spare time for area, so
-  this figure moves by up to about 200 ps between runs of nearly identical
-  RTL. The decimal divider's remainder digit path (`ddiv_rem_dig_it`) was
-  also negative in some runs (-33 to -94 ps in the full design, -54.5 ps in
-  the divide engine's own synthesis).
+- Each layout corner is timed in a mode of its own that a hook builds again
+  at the start of every stage, because neither the layout database nor the
+  stage constraint files keep the modes. The constraint files that the flow
+  writes at each stage come from the WC mode alone, so timing a final
+  layout with one of them in a single mode shows the WC port clock latency
+  at BC as well. Two runs end with hold slack below the 10 ps repair margin,
+  though positive: `rdq_rnd` at WC (8.7 ps, from the input
+  `add_spec_pay_e6` to `u_e6.rnd_spec_pay_e7`) and the whole-`rdq_iss`
+  check at BC (9.8 ps, into `u_ctl.ctl_opcode_q[13]`).
+- Before buffer repair the full design misses the clock by 194.2 ps
+  (`make synth` on the release RTL, total -19,885 ps), from
+  `u_bmul.bmul_take_e2` to `u_bmul.u_fma.fma_f1_pfield[209]`, 43 levels.
+  After repair it meets the clock by the layout estimate (27.3 ps), and the
+  layout of `rdq_bmul` meets setup with 274.2 ps to spare at WC. Two
+  attempts at this figure were made on earlier trees. The best figure seen
+  was -17.5 ps. Synthesis trades spare time for area, so this figure moves
+  by up to about 200 ps between runs of nearly identical RTL (-32.7 ps on
+  the previous tree, whose `rdq_bmul` RTL is the same). The decimal
+  divider's remainder digit path (`ddiv_rem_dig_it`) was also negative in
+  some earlier runs (-33 to -94 ps in the full design).
 - Hold uncertainty in `syn/rdq_unit.sdc` is 20 ps against 60 ps for setup.
 - The full top is not placed or routed. The unit budgets assume 50 ps of
   wire between units, and the GDS of the units is not merged. DRC is the
@@ -196,13 +202,17 @@ Design:
 - The decimal multiplier retires its first multiplier digit in the multiples
   cycle, from the multiples that need no carry, and the other 15 or 33
   digits one per cycle after it.
-- The binary multiplier's sticky bit for a folded tiny product relies on E1
-  delivering normalized significands. No assertion checks that.
+- The binary multiplier's sticky bit for a folded tiny product relies on
+  normalized significands, which `rdq_bmul_chk` asserts at the start of
+  every binary128 multiply and fused multiply-add. The addend of a fused
+  multiply-add is not checked, because that sticky bit does not use it.
 - The restructured E2 logic of `rdq_aln` and the E6 and E7 logic of
   `rdq_rnd` equal the earlier logic only within the input ranges that the
   unpack unit produces (decimal exponent fields below 2^14, binary ones
-  below 2^15, a decimal round position below 64). No bound assertion checks
-  those ranges.
+  below 2^15, a decimal round position below 64). Bound assertions in
+  `rdq_aln_chk` and `rdq_rnd_chk` check these ranges in every top-level
+  test. The sign operations pass around the datapath and reach E6 with a
+  round position of 64 or more, so they are left out of the check.
 - After a trap, a cancelled divide or decimal multiply keeps its unit and
   its pipeline slot until its result would have arrived, as the
   specification now states. Only throughput after a trap is affected.
@@ -227,18 +237,20 @@ Verification:
   not collected as a cover point.
 - The equivalence check of the larger units needs the synthesis stages as
   hints. Without them the divide engine ended undecided after 2306 s.
-- The 20 routed runs proved equal include `rdq_rf`, `rdq_div` and the
-  `rdq_iss` parts `cb`, `iq` and `rq`, whose proofs were run on their RTL
-  before its unknown values were removed and treated those values as
-  don't-care. Every check now takes
-  unknown values as free and fails on RTL that has any. The synthesized
-  netlists of these five units were proved equal to the new RTL in this way
-  (`make pnr-equiv` with `PNR_NETLIST=build/synth/%/%.v`), but their routed
-  netlists have not been checked again.
+- Every equivalence run takes the reference's unknown values as free and
+  fails on RTL whose reference still has an unknown value. An `if` and
+  `else if` chain on conditions that exclude each other gives the
+  reference such a value, although it cannot be reached, so that shape is
+  avoided in the RTL.
 - The gate-level run keeps the latency monitor and the issue queue checks
   off, because the netlist keeps no observation nets.
-- Under Verilator the testbench's checks for X on outputs cannot fail, so
-  they only take effect in the team simulator.
+- The testbench checks the control outputs for X after the first reset in
+  every top-level test. It can fire only in the simulator runs of `make
+  test`, which are four-state and start from X. Under Verilator (`make
+  coverage`) and in the random-start runs of `test_top_basic` and
+  `test_top_reset`, every bit starts from a random two-state value, so the
+  check cannot fire there. It does fire in the gate-level run (`make gls`),
+  whose netlist starts from X.
 - The Verilator waivers of the unit include files would also hide a
   constant that no module uses.
 CI:
