@@ -249,8 +249,9 @@ Verification:
   test`, which are four-state and start from X. Under Verilator (`make
   coverage`) and in the random-start runs of `test_top_basic` and
   `test_top_reset`, every bit starts from a random two-state value, so the
-  check cannot fire there. It does fire in the gate-level run (`make gls`),
-  whose netlist starts from X.
+  check cannot fire there. In the gate-level run (`make gls`) the netlist
+  starts from X, and `test_top_xstart` found every control output known in
+  each of the 64 cycles after reset.
 - The Verilator waivers of the unit include files would also hide a
   constant that no module uses.
 CI:
