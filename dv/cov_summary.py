@@ -220,6 +220,8 @@ def main():
     parser.add_argument("--points", type=Path,
                         help="data file whose cover points and toggles are reported")
     parser.add_argument("--exclusions", type=Path)
+    parser.add_argument("--toggles", action="store_true",
+                        help="report the toggles of --points, which must hold some")
     parser.add_argument("data", nargs="+", help="LABEL=FILE.dat")
     args = parser.parse_args()
 
@@ -250,9 +252,14 @@ def main():
     if args.points:
         if not args.points.is_file():
             sys.exit(f"{args.points} is missing, so toggles and cover points cannot be reported")
-        toggle_lines, toggle_total = toggle_report(args.points, rtl)
-        if not toggle_total[1]:
-            failures.append("no toggle point in the top-level data")
+        if args.toggles:
+            toggle_lines, toggle_total = toggle_report(args.points, rtl)
+            if not toggle_total[1]:
+                failures.append("no toggle point in the top-level data")
+            (args.out / "toggles.txt").write_text("\n".join(toggle_lines) + "\n")
+        else:
+            toggle_lines = ["Toggle coverage was not collected in this run "
+                            "(make coverage-toggle collects it)"]
         exclusions = read_exclusions(args.exclusions)
         cover_lines, points, zero, stale = cover_report(args.points, exclusions)
         if not points:
@@ -261,7 +268,6 @@ def main():
             failures.append(f"{len(zero)} cover points not hit")
         if stale:
             failures.append("exclusions name no cover point: " + ", ".join(stale))
-        (args.out / "toggles.txt").write_text("\n".join(toggle_lines) + "\n")
         (args.out / "cover_points.txt").write_text("\n".join(cover_lines) + "\n")
         summary += toggle_lines + [""] + cover_lines + [""]
 

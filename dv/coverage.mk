@@ -16,15 +16,15 @@ COV_TOP      ?= $(or $(TOP),rdq_top)
 COV_TOP_LIST ?= $(or $(TOP_LIST),rtl/rdq_top.f)
 COV_CHK_LIST ?= $(or $(CHK_LIST),rtl/rdq_chk.f)
 COV_INCLUDE  ?= $(or $(INCLUDE),rtl/include)
-COV_TOGGLE   ?= 1
+COV_TOGGLE   ?= 0
 COV_PARALLEL ?= $(if $(filter -j%,$(MAKEFLAGS)),,-j$(or $(JOBS),2))
 
 # Unknown values start random, as the four-state runs start from X.
 COV_FLAGS    := --coverage-line --assert --x-assign unique --x-initial unique \
                 -I$(COV_INCLUDE) dv/coverage.vlt
-# Only the top-level build collects the cover points of the bound checkers
-# and toggles. Toggles are reported without a target, and the unit builds
-# stay without them to keep their build time.
+# Only the top-level build collects the cover points of the bound checkers.
+# Toggles have no target and lengthen the top's build, so they are collected
+# only by coverage-toggle, in a build of its own.
 COV_TOP_FLAGS := $(COV_FLAGS) --coverage-user $(if $(filter 0,$(COV_TOGGLE)),,--coverage-toggle)
 COV_MAKEFILE := $(firstword $(MAKEFILE_LIST))
 COV_RUN      := timeout --kill-after=30 $(COV_TIMEOUT) $(COV_PYTHON) dv/cov_run.py
@@ -98,7 +98,7 @@ COV_ORDER         = $(COV_BUILD)/top/obj/build.done \
 # Every run and every test must pass and leave its coverage file. The report
 # is still written from the files that exist, so a failed run can be looked
 # at, and the target then fails.
-.PHONY: coverage
+.PHONY: coverage coverage-toggle
 
 coverage:
 	@$(call need_tools,verilator verilator_coverage)
@@ -123,9 +123,19 @@ coverage:
 	        $(COV_REPORT)/all.dat > $(COV_REPORT)/annotate.log && \
 	    $(COV_PYTHON) dv/cov_summary.py --rtl-list $(COV_TOP_LIST) --out $(COV_REPORT) \
 	        --points $(COV_REPORT)/top.dat --exclusions $(COV_EXCLUSIONS) \
+	        $(if $(filter 0,$(COV_TOGGLE)),,--toggles) \
 	        top=$(COV_REPORT)/top.dat all=$(COV_REPORT)/all.dat || status=1; \
 	else \
 	    echo "no coverage file to merge"; status=1; \
 	fi; \
 	echo "coverage: $$(( $$(date +%s) - start )) s, report in $(COV_REPORT)"; \
 	exit $$status
+
+# ----------------------------------------------------------------------------
+# Toggle coverage
+# ----------------------------------------------------------------------------
+# The same runs on a top build with toggle points, reported per file in
+# toggles.txt. This target is not part of CI.
+coverage-toggle:
+	@$(MAKE) -f $(COV_MAKEFILE) --no-print-directory coverage COV_TOGGLE=1 \
+	    COV_BUILD=$(COV_BUILD)_toggle COV_REPORT=$(COV_REPORT)_toggle
