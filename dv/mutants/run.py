@@ -8,6 +8,7 @@ import os
 import shutil
 import subprocess
 import sys
+import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -48,6 +49,21 @@ def read_waivers():
     if len(waivers) > MAX_WAIVERS:
         sys.exit(f"{WAIVERS}: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
     return waivers
+
+
+# ----------------------------------------------------------------------------
+# Test of a row
+# ----------------------------------------------------------------------------
+# The test column names a module (top/MODULE or units/UNIT/MODULE), and can
+# name one cocotb test of it after a colon (top/MODULE:TEST).
+def split_test(text):
+    module, _, test = text.partition(":")
+    kind, _, name = module.partition("/")
+    return kind, name, test
+
+
+def module_of(text):
+    return split_test(text)[1].split("/")[-1]
 
 
 # ----------------------------------------------------------------------------
@@ -98,7 +114,7 @@ def unit_sources(tree, unit_dir):
 
 
 def builds(tree, row, log):
-    kind, name = row["test"].split("/", 1)
+    kind, name, _ = split_test(row["test"])
     keywords = ["--map-keyword-version", f"1364-2005+{tree}/rtl/*.v,{tree}/rtl/include/*.vh"]
     if kind == "top":
         command = ["slang", "--top", "rdq_top", "-Irtl/include", "-f", "rtl/rdq_top.f"]
@@ -126,30 +142,51 @@ def run_one(row, work, python, timeout):
         if not builds(tree, row, log):
             return "does not build", f"see {log_path.relative_to(ROOT)}"
 
-        kind, name = row["test"].split("/", 1)
+        kind, name, test = split_test(row["test"])
         results = f"build/{kind}/{name.split('/')[-1]}/results.xml" if kind == "top" else \
             f"build/units/{name}/results.xml"
-        # One failed test kills the mutant, so the module stops there.
+        # One failed test kills the mutant, so the module stops there. A row
+        # that names a test runs that test alone.
         make = ["make", "--no-print-directory", "BUILD=build", f"PYTHON={python}",
                 f"SIM_TIMEOUT={timeout}", results]
         environment = dict(os.environ, COCOTB_MAX_FAILURES="1")
+        environment.pop("COCOTB_TEST_FILTER", None)
+        if test:
+            environment["COCOTB_TEST_FILTER"] = rf"\.{test}$"
         subprocess.run(make, cwd=tree, stdout=log, stderr=subprocess.STDOUT, env=environment)
         status_file = tree / Path(results).parent / "exit_status"
         status = status_file.read_text().strip() if status_file.exists() else ""
         if status in TIMEOUT_CODES:
             return "timed out", "wall-clock limit, no kill"
+        if not (tree / results).is_file():
+            return "no result", f"{results} was not written, see {log_path.relative_to(ROOT)}"
         check = subprocess.run([python, "dv/check_results.py", results], cwd=tree,
                                capture_output=True, text=True)
         log.write(check.stdout + check.stderr)
         lines = check.stdout.strip().splitlines()
         verdict = lines[-1] if lines else ""
         failures = [line.split()[1] for line in lines if line.startswith("FAIL ")]
+        ran = ran_tests(tree / results)
     shutil.rmtree(tree)
+    # A filter that matches no test of the module is no kill.
+    if test and not any(name.endswith(f".{test}") for name in ran):
+        return "test not run", f"{test} is not in {results}"
     if check.returncode != 0:
         # The tests after the first failure are recorded as failed without
         # running, so only the first one is named.
+        if failures and test:
+            return "killed", f"{failures[0]} failed"
         return "killed", f"{failures[0]} failed, the module stopped there" if failures else verdict
     return "survived", verdict
+
+
+def ran_tests(results):
+    try:
+        tree = ElementTree.parse(results)
+    except ElementTree.ParseError:
+        return []
+    return [f"{case.get('classname', '')}.{case.get('name', '')}"
+            for case in tree.iter("testcase")]
 
 
 # ----------------------------------------------------------------------------
@@ -170,7 +207,7 @@ def list_rows(args):
     """Rows whose test module is named in --first come ahead, in its order."""
     rank = {name: index for index, name in enumerate(args.first)}
     rows = selected_rows(args)
-    rows.sort(key=lambda row: rank.get(row["test"].split("/")[-1], len(rank)))
+    rows.sort(key=lambda row: rank.get(module_of(row["test"]), len(rank)))
     for row in rows:
         print(row["id"])
     return 0
@@ -186,6 +223,47 @@ def run_row(args):
     verdict, detail = run_one(rows[0], args.work, args.python, args.timeout)
     verdict_file.write_text(f"{verdict}\t{detail}\n")
     return 0
+
+
+def candidates(row, times):
+    """Tests that may kill a row, cheapest first by the times of a clean run.
+
+    A top row takes every top-level test. A unit row takes the tests of its
+    own module and of every unit bench whose sources hold the mutated file.
+    """
+    kind, name, _ = split_test(row["test"])
+    folders = [times / "top"] if kind == "top" else \
+        [times / "units" / unit for unit in sorted(os.listdir(times / "units"))
+         if unit == name.split("/")[0] or row["file"] in " ".join(
+             unit_sources(ROOT, unit)[1] or [])]
+    found = []
+    for folder in folders:
+        for results in sorted(folder.glob("*/results.xml")):
+            tree = ElementTree.parse(results)
+            for case in tree.iter("testcase"):
+                if case.find("failure") is None and case.find("error") is None:
+                    module = results.parent.name
+                    label = f"top/{module}" if kind == "top" else \
+                        f"units/{folder.name}/{module}"
+                    found.append((float(case.get("time", 0)),
+                                  f"{label}:{case.get('name')}"))
+    return sorted(found)
+
+
+def pick(args):
+    """Run the row with one test at a time, cheapest first, to the first kill."""
+    rows = [row for row in read_table(args.table) if row["id"] == args.id]
+    if len(rows) != 1:
+        sys.exit(f"{args.table} has {len(rows)} rows named {args.id}")
+    work = args.work / "pick" / args.id
+    work.mkdir(parents=True, exist_ok=True)
+    for seconds, test in candidates(rows[0], args.times)[:args.limit]:
+        row = dict(rows[0], test=test)
+        verdict, detail = run_one(row, work, args.python, args.timeout)
+        print(f"{args.id}\t{test}\t{seconds:.1f}\t{verdict}\t{detail}", flush=True)
+        if verdict == "killed":
+            return 0
+    return 1
 
 
 def summary(args):
@@ -229,11 +307,20 @@ def main():
     run_command.add_argument("--timeout", type=int, default=300)
     run_command.add_argument("--python", default=sys.executable)
 
+    pick_command = commands.add_parser("pick", help="cheapest single test that kills a row")
+    pick_command.add_argument("id")
+    pick_command.add_argument("--times", type=Path, required=True,
+                              help="build folder of a clean run with results.xml per module")
+    pick_command.add_argument("--limit", type=int, default=40)
+    pick_command.add_argument("--timeout", type=int, default=600)
+    pick_command.add_argument("--python", default=sys.executable)
+
     summary_command = commands.add_parser("summary", help="table of the verdicts")
     summary_command.add_argument("--units", nargs="+", required=True)
 
     args = parser.parse_args()
-    command = {"list": list_rows, "run": run_row, "summary": summary}[args.command]
+    command = {"list": list_rows, "run": run_row, "pick": pick,
+               "summary": summary}[args.command]
     return command(args)
 
 
