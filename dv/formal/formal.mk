@@ -6,7 +6,15 @@ BUILD          ?= build
 FORMAL_DIR     := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 2700
 FORMAL_TOOLS   := sby yosys yosys-smtbmc yices-smt2 bitwuzla
-FORMAL_RUNS    := $(patsubst dv/formal/%.sby,%,$(wildcard dv/formal/*.sby))
+FORMAL_FOUND   := $(patsubst dv/formal/%.sby,%,$(wildcard dv/formal/*.sby))
+
+# Long proofs first
+# The runs named here start ahead of the others, longest first, so that a
+# run on few cores does not end on the report queue proof. A run missing
+# from the list still runs, after those named.
+FORMAL_LONG    := iss_rq iss_eng_rq iss_eng_sb iss_queue iss_sb iss_eng_cover iss_cover
+FORMAL_RUNS    := $(foreach run,$(FORMAL_LONG),$(filter $(run),$(FORMAL_FOUND))) \
+                  $(filter-out $(FORMAL_LONG),$(FORMAL_FOUND))
 
 FORMAL_RESULTS := $(foreach run,$(FORMAL_RUNS),$(FORMAL_DIR)/$(run).result)
 
