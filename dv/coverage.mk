@@ -17,6 +17,7 @@ COV_TOP_LIST ?= $(or $(TOP_LIST),rtl/rdq_top.f)
 COV_CHK_LIST ?= $(or $(CHK_LIST),rtl/rdq_chk.f)
 COV_INCLUDE  ?= $(or $(INCLUDE),rtl/include)
 COV_TOGGLE   ?= 0
+COV_UNITS    ?= 0
 COV_PARALLEL ?= $(if $(filter -j%,$(MAKEFLAGS)),,-j$(or $(JOBS),2))
 
 # Unknown values start random, as the four-state runs start from X.
@@ -84,8 +85,11 @@ $(COV_BUILD)/units/$(1)/%/results.xml: $$(cov_$(1)_obj)/build.done FORCE
 endef
 $(foreach unit,$(UNITS),$(eval $(call cov_unit_rules,$(unit))))
 
+# The top-level runs alone reach the line and branch target, and only they
+# count cover points, so the unit benches run under Verilator only with
+# COV_UNITS=1 (coverage-units). They still run in the simulator in make test.
 COV_UNIT_RESULTS := $(foreach unit,$(UNITS),$(cov_$(unit)_results))
-COV_RESULTS      := $(COV_TOP_RESULTS) $(COV_UNIT_RESULTS)
+COV_RESULTS      := $(COV_TOP_RESULTS) $(if $(filter 0,$(COV_UNITS)),,$(COV_UNIT_RESULTS))
 
 # The top-level build, the longest, starts first, and the runs follow longest
 # first where the including Makefile gives an order.
@@ -98,7 +102,7 @@ COV_ORDER         = $(COV_BUILD)/top/obj/build.done \
 # Every run and every test must pass and leave its coverage file. The report
 # is still written from the files that exist, so a failed run can be looked
 # at, and the target then fails.
-.PHONY: coverage coverage-toggle
+.PHONY: coverage coverage-toggle coverage-units
 
 coverage:
 	@$(call need_tools,verilator verilator_coverage)
@@ -124,7 +128,8 @@ coverage:
 	    $(COV_PYTHON) dv/cov_summary.py --rtl-list $(COV_TOP_LIST) --out $(COV_REPORT) \
 	        --points $(COV_REPORT)/top.dat --exclusions $(COV_EXCLUSIONS) \
 	        $(if $(filter 0,$(COV_TOGGLE)),,--toggles) \
-	        top=$(COV_REPORT)/top.dat all=$(COV_REPORT)/all.dat || status=1; \
+	        top=$(COV_REPORT)/top.dat \
+	        $(if $(filter 0,$(COV_UNITS)),,all=$(COV_REPORT)/all.dat) || status=1; \
 	else \
 	    echo "no coverage file to merge"; status=1; \
 	fi; \
@@ -139,3 +144,12 @@ coverage:
 coverage-toggle:
 	@$(MAKE) -f $(COV_MAKEFILE) --no-print-directory coverage COV_TOGGLE=1 \
 	    COV_BUILD=$(COV_BUILD)_toggle COV_REPORT=$(COV_REPORT)_toggle
+
+# ----------------------------------------------------------------------------
+# Unit benches
+# ----------------------------------------------------------------------------
+# The coverage runs with the unit benches added, reported as the top-level
+# figure and the figure of all runs. This target is not part of CI.
+coverage-units:
+	@$(MAKE) -f $(COV_MAKEFILE) --no-print-directory coverage COV_UNITS=1 \
+	    COV_REPORT=$(COV_REPORT)_units
