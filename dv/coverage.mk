@@ -122,9 +122,9 @@ coverage:
 	done; \
 	if [ -n "$$top_dat" ] && [ -n "$$all_dat" ]; then \
 	    verilator_coverage --write $(COV_REPORT)/top.dat $$top_dat && \
-	    verilator_coverage --write $(COV_REPORT)/all.dat $$all_dat && \
+	    $(if $(filter 0,$(COV_UNITS)),,verilator_coverage --write $(COV_REPORT)/all.dat $$all_dat &&) \
 	    verilator_coverage --annotate $(COV_REPORT)/annotated --annotate-all --annotate-min 1 \
-	        $(COV_REPORT)/all.dat > $(COV_REPORT)/annotate.log && \
+	        $(COV_REPORT)/$(if $(filter 0,$(COV_UNITS)),top,all).dat > $(COV_REPORT)/annotate.log && \
 	    $(COV_PYTHON) dv/cov_summary.py --rtl-list $(COV_TOP_LIST) --out $(COV_REPORT) \
 	        --points $(COV_REPORT)/top.dat --exclusions $(COV_EXCLUSIONS) \
 	        $(if $(filter 0,$(COV_TOGGLE)),,--toggles) \
