@@ -28,12 +28,12 @@ CHECK         := $(PYTHON) dv/check_results.py
 # Test modules named here start ahead of the others, longest first, so that
 # the runs that end a parallel build are short ones. The list only orders
 # the runs: a module missing from it still runs, after those named.
-LONG_RUNS     := test_pipe test_dmul test_top_div test_top_arith test_rnd \
-                 test_top_ordering test_top_corner test_top_edges test_ddiv \
-                 test_top_mul test_top_early_ack test_bdiv test_top_review \
-                 test_top_trap test_top_random test_rf_random test_unp \
-                 test_top_ops test_top_mem test_top_perf test_top_reset \
-                 test_bmul_fma test_pak
+LONG_RUNS     := test_top_arith test_dmul test_top_edges test_top_mul test_top_random \
+                 test_pipe test_top_ordering test_bdiv test_top_div test_top_review \
+                 test_top_ops test_ddiv test_rnd test_top_corner test_rf_random \
+                 test_top_early_ack test_bmul_fma test_unp test_top_mem test_top_retire \
+                 test_bmul_cvt test_top_perf test_bmul_chain test_top_cover \
+                 test_top_review_retire test_add test_top_reset test_pak test_top_trap
 long_first     = $(foreach run,$(LONG_RUNS),$(filter %/$(run)/results.xml,$(1))) \
                  $(filter-out $(foreach run,$(LONG_RUNS),%/$(run)/results.xml),$(1))
 
