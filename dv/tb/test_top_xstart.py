@@ -37,7 +37,7 @@ async def test_control_outputs_known(dut):
     dut.rst_n.value = 0
     for name in CONTROL_INPUTS:
         getattr(dut, name).value = 0
-    cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start())
+    cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps", impl="gpi").start())
 
     errors = []
     control_x = {}

@@ -95,15 +95,27 @@ def encode_declet(hundreds, tens, units):
 # -----------------------------------------------------------------------------
 # Helpers on values and digit strings
 # -----------------------------------------------------------------------------
-def declet_value(declet):
+def _declet_value(declet):
     hundreds, tens, units = decode_declet(declet)
     return 100 * hundreds + 10 * tens + units
+
+
+# Tables built once from the bit-level codec above
+DECLET_VALUES = tuple(_declet_value(declet) for declet in range(1024))
+VALUE_DECLETS = tuple(encode_declet(value // 100, value // 10 % 10, value % 10)
+                      for value in range(1000))
+
+
+def declet_value(declet):
+    if not 0 <= declet < 1024:
+        raise ValueError(f"declet out of range: {declet}")
+    return DECLET_VALUES[declet]
 
 
 def value_declet(value):
     if not 0 <= value <= 999:
         raise ValueError(f"value out of range: {value}")
-    return encode_declet(value // 100, value // 10 % 10, value % 10)
+    return VALUE_DECLETS[value]
 
 
 def is_canonical(declet):
@@ -114,7 +126,7 @@ def declets_to_int(field, count):
     """Decode `count` declets, most significant in the top bits of `field`."""
     value = 0
     for index in reversed(range(count)):
-        value = value * 1000 + declet_value((field >> (10 * index)) & 0x3FF)
+        value = value * 1000 + DECLET_VALUES[(field >> (10 * index)) & 0x3FF]
     return value
 
 
@@ -122,6 +134,6 @@ def int_to_declets(value, count):
     """Encode the low 3*count digits of `value` as canonical declets."""
     field = 0
     for index in range(count):
-        field |= value_declet(value % 1000) << (10 * index)
-        value //= 1000
+        value, digits = divmod(value, 1000)
+        field |= VALUE_DECLETS[digits] << (10 * index)
     return field

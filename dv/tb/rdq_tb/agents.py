@@ -8,17 +8,20 @@ from dataclasses import dataclass
 from .encodings import TAG_MASK
 
 
+# Reads take the bit string from the simulator handle, because building a
+# LogicArray for every read cost more than the rest of the cycle's checks.
+# int() refuses any bit that is not 0 or 1.
 def read(handle):
     """Integer value, or None while any bit is X or Z."""
     try:
-        return int(handle.value)
+        return int(handle._handle.get_signal_val_binstr(), 2)
     except ValueError:
         return None
 
 
 def read_bytes(handle, count):
     """Bytes of a vector, lowest first, None for a byte with X or Z."""
-    text = str(handle.value)
+    text = handle._handle.get_signal_val_binstr()
     fields = []
     for index in range(count):
         chunk = text[len(text) - 8 * (index + 1):len(text) - 8 * index]

@@ -175,7 +175,7 @@ class Bench:
         if not random_input_cycles:
             for handle in (dut.issue_valid, dut.trap_ack, dut.mrsp_valid):
                 handle.value = 0
-        self.clock = Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps")
+        self.clock = Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps", impl="gpi")
         self.clock.start()
         self.loop = cocotb.start_soon(self._run())
         if random_input_cycles:

@@ -133,7 +133,7 @@ async def run_stream(dut, ops):
 
 
 async def start(dut):
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns", impl="gpi").start())
     apply(dut, idle_inputs())
     dut.rst_n.value = 0
     await RisingEdge(dut.clk)

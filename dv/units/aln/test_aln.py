@@ -477,7 +477,7 @@ class Checker:
 
 
 async def reset(dut, rng):
-    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns", impl="gpi").start())
     dut.rst_n.value = 0
     drive(dut, bubble(rng), 0)
     for _ in range(3):

@@ -110,7 +110,7 @@ class DivOp:
 # Bench
 # ----------------------------------------------------------------------------
 async def start(dut):
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns", impl="gpi").start())
     idle(dut)
     dut.cr_enables.value = 0
     dut.iss_div_cancel.value = 0

@@ -119,7 +119,7 @@ def window_of(a, b):
 # Driver
 # ----------------------------------------------------------------------------
 async def start(dut):
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns", impl="gpi").start())
     idle(dut)
     dut.iss_flush.value = 0
     dut.rst_n.value = 0

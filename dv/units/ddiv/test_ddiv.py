@@ -95,7 +95,7 @@ def drive(dut, op):
 
 
 async def start(dut):
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns", impl="gpi").start())
     drive(dut, None)
     dut.iss_div_cancel.value = 0
     dut.rst_n.value = 0

@@ -173,7 +173,7 @@ class Bench:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns", impl="gpi").start())
         self.idle_inputs()
         dut.rst_n.value = 0
         for _ in range(3):

@@ -36,7 +36,7 @@ class Line:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk, 10, unit="ns", impl="gpi").start())
         self.idle()
         dut.rst_n.value = 0
         for _ in range(3):

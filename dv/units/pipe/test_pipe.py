@@ -201,7 +201,7 @@ def class_slots(rng, opcode, fmt):
 # Harness
 # -----------------------------------------------------------------------------
 async def reset(dut):
-    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns", impl="gpi").start())
     dut.rst_n.value = 0
     idle(dut)
     for name in ("mul_valid_e4", "mul_sum_e4", "mul_carry_e4", "mul_cin_e4", "mul_sticky_e4",

@@ -133,7 +133,7 @@ class Bench:
     # Start, reset and reporting
     # -------------------------------------------------------------------------
     async def start(self, reset_cycles=3):
-        self.clock = Clock(self.dut.clk, CLOCK_PERIOD_NS, unit="ns")
+        self.clock = Clock(self.dut.clk, CLOCK_PERIOD_NS, unit="ns", impl="gpi")
         self.clock.start()
         self._idle_inputs()
         self.dut.mreq_ready.value = 0

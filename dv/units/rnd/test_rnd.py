@@ -266,7 +266,7 @@ def observe(dut):
 
 
 async def start(dut):
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns", impl="gpi").start())
     apply(dut, None)
     dut.rst_n.value = 0
     await RisingEdge(dut.clk)

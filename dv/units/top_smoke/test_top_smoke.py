@@ -183,7 +183,7 @@ class Bench:
 
 async def start(dut):
     bench = Bench(dut)
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns", impl="gpi").start())
     cocotb.start_soon(bench.monitor())
     await bench.reset()
     return bench
@@ -201,7 +201,7 @@ def check_order(bench):
 async def test_reset_ready(dut):
     """issue_ready is low in reset and in the first cycle after release."""
     bench = Bench(dut)
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns", impl="gpi").start())
     bench.idle_inputs()
     dut.issue_valid.value = 1
     dut.issue_opcode.value = OP_MVHL

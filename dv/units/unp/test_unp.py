@@ -288,7 +288,7 @@ class UnpackBench:
     async def start(self):
         self.dut.format_e1.value = FMT_D128
         self.dut.data_e1.value = 0
-        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
+        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns", impl="gpi").start())
         self.dut.rst_n.value = 0
         await RisingEdge(self.dut.clk)
         await RisingEdge(self.dut.clk)
@@ -343,7 +343,7 @@ async def test_reset_values(dut):
     """Control outputs are zero, and the class is zero, while reset is held."""
     dut.format_e1.value = FMT_B128
     dut.data_e1.value = (0x7FFF << 112) | 1
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns", impl="gpi").start())
     dut.rst_n.value = 0
     for _ in range(3):
         await RisingEdge(dut.clk)
