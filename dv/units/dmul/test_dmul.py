@@ -18,6 +18,10 @@ FORMATS = {defs.FMT_D64: DEC64, defs.FMT_D128: DEC128}
 ALL_RM = (defs.RM_RNE, defs.RM_RTZ, defs.RM_RUP, defs.RM_RDN, defs.RM_RNA)
 PIPE_TAIL = 4
 
+IDLE = dict(iss_valid_e1=0, iss_opcode_e1=0, iss_format_e1=0, iss_rm_e1=0, iss_src0_e1=0,
+            iss_src1_e1=0, iss_flush=0, iss_valid_e4=0, iss_opcode_e4=0, iss_format_e4=0,
+            iss_rm_e4=0)
+
 BUNDLE = ("dmul_sum_e4", "dmul_carry_e4", "dmul_cin_e4", "dmul_sticky_e4", "dmul_sign_e4",
           "dmul_exp_e4", "dmul_pref_e4", "dmul_spec_e4", "dmul_spec_class_e4",
           "dmul_spec_sign_e4", "dmul_spec_pay_e4", "dmul_spec_flags_e4")
@@ -171,6 +175,23 @@ class Bench:
         self.checked = 0
         self.valid_seen = 0
 
+        # Inputs are written only when they change, and outputs are read
+        # from the simulator handles, because the bench otherwise spends
+        # most of each cycle in the handle layer.
+        self.inputs = {name: getattr(dut, name) for name in IDLE}
+        self.outputs = {name: getattr(dut, name)._handle for name in
+                        BUNDLE + ("dmul_valid_e4", "pak_data_e8", "pak_flags_e8")}
+        self.driven = {}
+
+    def read(self, name):
+        return int(self.outputs[name].get_signal_val_binstr(), 2)
+
+    def write(self, values):
+        for name, value in values.items():
+            if self.driven.get(name) != value:
+                self.inputs[name].value = value
+                self.driven[name] = value
+
     async def start(self):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns", impl="gpi").start())
@@ -181,18 +202,7 @@ class Bench:
         dut.rst_n.value = 1
 
     def idle_inputs(self):
-        dut = self.dut
-        dut.iss_valid_e1.value = 0
-        dut.iss_opcode_e1.value = 0
-        dut.iss_format_e1.value = 0
-        dut.iss_rm_e1.value = 0
-        dut.iss_src0_e1.value = 0
-        dut.iss_src1_e1.value = 0
-        dut.iss_flush.value = 0
-        dut.iss_valid_e4.value = 0
-        dut.iss_opcode_e4.value = 0
-        dut.iss_format_e4.value = 0
-        dut.iss_rm_e4.value = 0
+        self.write(IDLE)
 
     def schedule(self, ops, gap=(0, 3), others=0.3):
         """Issue every operation as early as the busy rule allows, plus a
@@ -233,49 +243,42 @@ class Bench:
         assert not self.failures, f"{len(self.failures)} mismatches"
 
     def observe(self):
-        dut = self.dut
         cycle = self.cycle
-        valid = int(dut.dmul_valid_e4.value)
+        valid = self.read("dmul_valid_e4")
         self.valid_seen += valid
         if valid != (cycle in self.valid_expected):
             self.failures.append((f"cycle {cycle}", f"dmul_valid_e4 {valid}",
                                   f"dmul_valid_e4 {int(cycle in self.valid_expected)}"))
-        if int(dut.dmul_carry_e4.value) or int(dut.dmul_cin_e4.value):
+        if self.read("dmul_carry_e4") or self.read("dmul_cin_e4"):
             self.failures.append((f"cycle {cycle}", "carry or cin set", "both zero"))
         if not valid:
-            busy = [name for name in BUNDLE if int(getattr(dut, name).value)]
+            busy = [name for name in BUNDLE if self.read(name)]
             if busy:
                 self.failures.append((f"cycle {cycle}", f"{busy} set without valid",
                                       "bundle zero"))
         op = self.checks.get(cycle)
         if op is not None:
             self.checked += 1
-            got = (int(dut.pak_data_e8.value), int(dut.pak_flags_e8.value))
+            got = (self.read("pak_data_e8"), self.read("pak_flags_e8"))
             exp = (op["data"], op["flags"])
             if got != exp:
                 self.failures.append((op["text"], f"data {got[0]:#x} flags {got[1]:#x}",
                                       f"data {exp[0]:#x} flags {exp[1]:#x}"))
 
     def drive(self):
-        dut = self.dut
-        self.idle_inputs()
+        values = dict(IDLE)
         cycle = self.cycle
         e1 = self.drive_e1.get(cycle)
         if e1 is not None:
-            dut.iss_valid_e1.value = 1
-            dut.iss_opcode_e1.value = e1["opcode"]
-            dut.iss_format_e1.value = e1["fmt"]
-            dut.iss_rm_e1.value = e1["rm"]
-            dut.iss_src0_e1.value = e1["a"]
-            dut.iss_src1_e1.value = e1["b"]
+            values.update(iss_valid_e1=1, iss_opcode_e1=e1["opcode"], iss_format_e1=e1["fmt"],
+                          iss_rm_e1=e1["rm"], iss_src0_e1=e1["a"], iss_src1_e1=e1["b"])
         e4 = self.drive_e4.get(cycle)
         if e4 is not None:
-            dut.iss_valid_e4.value = 1
-            dut.iss_opcode_e4.value = defs.OP_MUL
-            dut.iss_format_e4.value = e4["fmt"]
-            dut.iss_rm_e4.value = e4["rm"]
+            values.update(iss_valid_e4=1, iss_opcode_e4=defs.OP_MUL, iss_format_e4=e4["fmt"],
+                          iss_rm_e4=e4["rm"])
         if cycle in self.flushes:
-            dut.iss_flush.value = 1
+            values["iss_flush"] = 1
+        self.write(values)
 
 
 async def run_ops(dut, key, ops, **kwargs):

@@ -200,14 +200,45 @@ def class_slots(rng, opcode, fmt):
 # -----------------------------------------------------------------------------
 # Harness
 # -----------------------------------------------------------------------------
+class Inputs:
+    """Writes an input only when its value changes, and reads outputs from
+    their simulator handles. The handle layer otherwise costs more than the
+    rest of the bench, at twenty inputs a cycle. Every write to these
+    inputs goes through the one instance below."""
+
+    def __init__(self):
+        self.handles = {}
+        self.driven = {}
+
+    def handle(self, dut, name):
+        handle = self.handles.get(name)
+        if handle is None:
+            handle = self.handles[name] = getattr(dut, name)
+        return handle
+
+    def write(self, dut, name, value):
+        if self.driven.get(name) != value:
+            self.handle(dut, name).value = value
+            self.driven[name] = value
+
+    def bits(self, dut, name):
+        return self.handle(dut, name)._handle.get_signal_val_binstr()
+
+    def read(self, dut, name):
+        return int(self.bits(dut, name), 2)
+
+
+PINS = Inputs()
+ISSUE_FIELDS = ("iss_valid_e1", "iss_opcode_e1", "iss_format_e1", "iss_rm_e1", "iss_src0_e1",
+                "iss_src1_e1", "iss_src2_e1", "iss_host_e1")
+
+
 async def reset(dut):
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns", impl="gpi").start())
     dut.rst_n.value = 0
     idle(dut)
-    for name in ("mul_valid_e4", "mul_sum_e4", "mul_carry_e4", "mul_cin_e4", "mul_sticky_e4",
-                 "mul_sign_e4", "mul_exp_e4", "mul_pref_e4", "mul_spec_e4", "mul_spec_class_e4",
-                 "mul_spec_sign_e4", "mul_spec_pay_e4", "mul_spec_flags_e4"):
-        getattr(dut, name).value = 0
+    for name in MUL_FIELDS:
+        PINS.write(dut, name, 0)
     for _ in range(3):
         await FallingEdge(dut.clk)
     dut.rst_n.value = 1
@@ -215,30 +246,19 @@ async def reset(dut):
 
 
 def idle(dut):
-    dut.iss_valid_e1.value = 0
-    dut.iss_opcode_e1.value = 0
-    dut.iss_format_e1.value = 0
-    dut.iss_rm_e1.value = 0
-    dut.iss_src0_e1.value = 0
-    dut.iss_src1_e1.value = 0
-    dut.iss_src2_e1.value = 0
-    dut.iss_host_e1.value = 0
+    for name in ISSUE_FIELDS:
+        PINS.write(dut, name, 0)
 
 
 def drive(dut, slot):
-    dut.iss_valid_e1.value = 1
-    dut.iss_opcode_e1.value = slot.opcode
-    dut.iss_format_e1.value = slot.fmt
-    dut.iss_rm_e1.value = slot.rm
-    dut.iss_src0_e1.value = slot.a
-    dut.iss_src1_e1.value = slot.b
-    dut.iss_src2_e1.value = slot.c
-    dut.iss_host_e1.value = slot.host
+    values = (1, slot.opcode, slot.fmt, slot.rm, slot.a, slot.b, slot.c, slot.host)
+    for name, value in zip(ISSUE_FIELDS, values):
+        PINS.write(dut, name, value)
 
 
 def drive_mul(dut, bundle):
     for name in MUL_FIELDS:
-        getattr(dut, name).value = bundle.get(name, 0) if bundle else 0
+        PINS.write(dut, name, bundle.get(name, 0) if bundle else 0)
 
 
 async def run_stream(dut, slots, rng, bubble=0.1):
@@ -251,14 +271,14 @@ async def run_stream(dut, slots, rng, bubble=0.1):
     queue = list(slots)
     handover = {}
     while queue or pending:
-        if dut.valid_e8.value == 1:
+        if PINS.bits(dut, "valid_e8") == "1":
             if not pending:
                 errors.append(f"cycle {cycle}: E8 valid with nothing in flight")
             else:
                 start, slot = pending.pop(0)
                 checked += 1
-                got_data = int(dut.pak_data_e8.value)
-                got_flags = int(dut.pak_flags_e8.value)
+                got_data = PINS.read(dut, "pak_data_e8")
+                got_flags = PINS.read(dut, "pak_flags_e8")
                 if cycle - start != E1_TO_E8:
                     errors.append(f"{slot}: E8 after {cycle - start} cycles")
                 if got_data != slot.data or got_flags != slot.flags:

@@ -229,40 +229,71 @@ def dec_mul_op(rng, fmt, rm, a, b):
 # ----------------------------------------------------------------------------
 
 
+class Inputs:
+    """Writes an input only when its value changes, and reads outputs from
+    their simulator handles. The handle layer otherwise costs more than the
+    rest of the bench, at two dozen inputs a cycle. Every write to these
+    inputs goes through the one instance below."""
+
+    def __init__(self):
+        self.handles = {}
+        self.driven = {}
+
+    def handle(self, dut, name):
+        handle = self.handles.get(name)
+        if handle is None:
+            handle = self.handles[name] = getattr(dut, name)
+        return handle
+
+    def write(self, dut, name, value):
+        if self.driven.get(name) != value:
+            self.handle(dut, name).value = value
+            self.driven[name] = value
+
+    def read(self, dut, name):
+        return int(self.handle(dut, name)._handle.get_signal_val_binstr(), 2)
+
+
+PINS = Inputs()
+IDLE_OP = dict(fmt=FMT_D128, rm=RNE, x=0, y=0, sticky=0, sub=0, sign=0, exp=0, pref=0, rsh=0,
+               mul=0)
+
+
 def apply(dut, op):
     idle = op is None
-    op = op or dict(fmt=FMT_D128, rm=RNE, x=0, y=0, sticky=0, sub=0, sign=0, exp=0, pref=0,
-                    rsh=0, mul=0)
-    dut.iss_valid_e4.value = 0 if idle or op["mul"] else 1
-    dut.iss_format_e4.value = op["fmt"]
-    dut.iss_rm_e4.value = op["rm"]
-    dut.aln_x_e4.value = op["x"]
-    dut.aln_y_e4.value = op["y"]
-    dut.aln_sticky_e4.value = op["sticky"]
-    dut.aln_sub_e4.value = op["sub"]
-    dut.aln_sign_e4.value = op["sign"]
-    dut.aln_exp_e4.value = op["exp"] & 0xFFFF
-    dut.aln_pref_e4.value = op["pref"] & 0xFFFF
-    dut.aln_rsh_e4.value = op["rsh"]
-    dut.aln_spec_e4.value = 0
-    dut.aln_spec_class_e4.value = 0
-    dut.aln_spec_sign_e4.value = 0
-    dut.aln_spec_pay_e4.value = 0
-    dut.aln_spec_flags_e4.value = 0
-    dut.mul_valid_e4.value = op["mul"]
-    dut.mul_sum_e4.value = op.get("msum", 0)
-    dut.mul_carry_e4.value = op.get("mcarry", 0)
-    dut.mul_cin_e4.value = op.get("mcin", 0)
-    dut.mul_sticky_e4.value = op.get("msticky", 0)
-    dut.mul_sign_e4.value = op["sign"]
-    dut.mul_exp_e4.value = op["exp"] & 0xFFFF
-    dut.mul_pref_e4.value = op["pref"] & 0xFFFF
+    op = op or IDLE_OP
+    write = PINS.write
+    write(dut, "iss_valid_e4", 0 if idle or op["mul"] else 1)
+    write(dut, "iss_format_e4", op["fmt"])
+    write(dut, "iss_rm_e4", op["rm"])
+    write(dut, "aln_x_e4", op["x"])
+    write(dut, "aln_y_e4", op["y"])
+    write(dut, "aln_sticky_e4", op["sticky"])
+    write(dut, "aln_sub_e4", op["sub"])
+    write(dut, "aln_sign_e4", op["sign"])
+    write(dut, "aln_exp_e4", op["exp"] & 0xFFFF)
+    write(dut, "aln_pref_e4", op["pref"] & 0xFFFF)
+    write(dut, "aln_rsh_e4", op["rsh"])
+    write(dut, "aln_spec_e4", 0)
+    write(dut, "aln_spec_class_e4", 0)
+    write(dut, "aln_spec_sign_e4", 0)
+    write(dut, "aln_spec_pay_e4", 0)
+    write(dut, "aln_spec_flags_e4", 0)
+    write(dut, "mul_valid_e4", op["mul"])
+    write(dut, "mul_sum_e4", op.get("msum", 0))
+    write(dut, "mul_carry_e4", op.get("mcarry", 0))
+    write(dut, "mul_cin_e4", op.get("mcin", 0))
+    write(dut, "mul_sticky_e4", op.get("msticky", 0))
+    write(dut, "mul_sign_e4", op["sign"])
+    write(dut, "mul_exp_e4", op["exp"] & 0xFFFF)
+    write(dut, "mul_pref_e4", op["pref"] & 0xFFFF)
 
 
 def observe(dut):
-    return dict(sign=int(dut.rnd_sign_e8.value), cls=int(dut.rnd_class_e8.value),
-                coef=int(dut.rnd_coef_e8.value), exp=int(dut.rnd_exp_e8.value),
-                flags=int(dut.rnd_flags_e8.value))
+    read = PINS.read
+    return dict(sign=read(dut, "rnd_sign_e8"), cls=read(dut, "rnd_class_e8"),
+                coef=read(dut, "rnd_coef_e8"), exp=read(dut, "rnd_exp_e8"),
+                flags=read(dut, "rnd_flags_e8"))
 
 
 async def start(dut):
