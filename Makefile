@@ -228,11 +228,17 @@ test:
 # ----------------------------------------------------------------------------
 # The random top-level tests run once per seed, outside the test targets. A
 # module:filter entry runs only the tests of that module matching the filter.
-SWEEP_SEEDS   ?= $(shell seq 1 20)
-SWEEP_TESTS   ?= test_top_random test_top_early_ack:test_early_ack_random \
-                 test_top_mem:test_mem_random|test_mem_errors test_top_mul:test_mul_random \
-                 test_top_ops:test_ops_random test_top_div:test_div_random \
-                 test_top_retire:test_retire_patterns|test_retire_across_trap
+# The sweep runs the random streams at SWEEP_RANDOM_OPS operations, longer
+# than the bench default that the test targets use.
+SWEEP_SEEDS      ?= $(shell seq 1 20)
+SWEEP_RANDOM_OPS ?= 20000
+SWEEP_TESTS      ?= test_top_random test_top_early_ack:test_early_ack_random \
+                    test_top_mem:test_mem_random|test_mem_errors \
+                    test_top_mul:test_mul_random|test_mul_mix \
+                    test_top_ops:test_ops_random test_top_div:test_div_random \
+                    test_top_retire:test_retire_patterns|test_retire_across_trap \
+                    test_top_reset:test_reset_mid_traffic \
+                    test_top_ordering:test_random_pool
 SWEEP_BUILD   := $(BUILD)/sweep
 SWEEP_MODULES := $(foreach entry,$(SWEEP_TESTS),$(firstword $(subst :, ,$(entry))))
 SWEEP_RESULTS := $(foreach seed,$(SWEEP_SEEDS),\
@@ -245,7 +251,7 @@ $(SWEEP_BUILD)/seed$(1)/%/results.xml: SIM_SEED = $(1)
 $(SWEEP_BUILD)/seed$(1)/%/results.xml: FORCE
 	@rm -f $$@ $$(@D)/exit_status
 	@$$(call need_tools,$$(SIM_TOOL))
-	COCOTB_TEST_FILTER='$$(call sweep_filter,$$*)' \
+	RDQ_RANDOM_OPS=$(SWEEP_RANDOM_OPS) COCOTB_TEST_FILTER='$$(call sweep_filter,$$*)' \
 	    $$(SIM_RUN) $$(@D) $(TOP) $$* dv/tb -I$(INCLUDE) -f $(TOP_LIST) -f $(CHK_LIST)
 endef
 $(foreach seed,$(SWEEP_SEEDS),$(eval $(call sweep_rules,$(seed))))

@@ -9,7 +9,7 @@ from rdq_model import Model, Op
 from rdq_model.seeding import run_seed, seed_key, seed_origin, seeded
 
 from rdq_tb.agents import read
-from rdq_tb.bench import CLOCK_PERIOD_PS, RESET_TO_READY, Bench
+from rdq_tb.bench import CLOCK_PERIOD_PS, RANDOM_OPS, RESET_TO_READY, SWEEP_LENGTH, Bench
 from rdq_tb.encodings import DEFS, FMT, NV, NX, OF, OP, RM, CAUSE, control_value
 from rdq_tb.operands import B128, D64, D128, binary_word, decimal_finite
 from rdq_tb.operands import random_operand
@@ -1060,6 +1060,11 @@ class PoolStream:
         return program
 
 
+def pool_segments():
+    """16 segments at the sweep length, fewer in proportion below it."""
+    return max(4, 16 * RANDOM_OPS // SWEEP_LENGTH)
+
+
 async def pool_run(dut, name, traps, segments):
     bench = await open_order_bench(dut, name, ack_delay=(0, 10))
     rng = seeded(name)
@@ -1091,11 +1096,11 @@ async def pool_run(dut, name, traps, segments):
 async def test_random_pool_hazards(dut):
     """Random streams over four registers, with retire duty cycles from 5 %
     to 100 %, valid gaps and retire stops."""
-    await pool_run(dut, "test_random_pool_hazards", traps=False, segments=16)
+    await pool_run(dut, "test_random_pool_hazards", traps=False, segments=pool_segments())
 
 
 @cocotb.test()
 async def test_random_pool_traps(dut):
     """The same with trap enables written at random, so traps and discards
     land on operations that hold pending register state."""
-    await pool_run(dut, "test_random_pool_traps", traps=True, segments=16)
+    await pool_run(dut, "test_random_pool_traps", traps=True, segments=pool_segments())

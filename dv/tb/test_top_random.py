@@ -81,7 +81,8 @@ async def test_random_every_built_class(dut):
                     illegal=0.01, dynamic=0.3)
     stream = RandomStream(rng, mix)
     drawn = set()
-    total = max(400, RANDOM_OPS // 10)
+    # 1500 draws hold every built pair for each of the sweep's 20 seeds
+    total = max(1500, RANDOM_OPS // 10)
     sent = 0
     while sent < total:
         chunk = stream.take(min(200, total - sent))

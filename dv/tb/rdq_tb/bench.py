@@ -42,7 +42,9 @@ def scaled(name, default):
 
 
 # Operations shared by the random tests; the suite's run time scales with it.
-RANDOM_OPS = scaled("RDQ_RANDOM_OPS", 20000)
+# The seed sweep runs the random tests at the longer SWEEP_LENGTH.
+RANDOM_OPS = scaled("RDQ_RANDOM_OPS", 6000)
+SWEEP_LENGTH = 20000
 
 
 async def open_bench(dut, name, gap=0.0, ready=1.0, ack_delay=(0, 6),
