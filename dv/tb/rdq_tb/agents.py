@@ -7,6 +7,11 @@ from dataclasses import dataclass
 
 from .encodings import TAG_MASK
 
+try:
+    from cocotb.handle import _GPISetAction, _schedule_write
+except ImportError:
+    _schedule_write = None
+
 
 # Reads take the bit string from the simulator handle, because building a
 # LogicArray for every read cost more than the rest of the cycle's checks.
@@ -17,6 +22,30 @@ def read(handle):
         return int(handle._handle.get_signal_val_binstr(), 2)
     except ValueError:
         return None
+
+
+# Random idle values go to the same write queue that an assignment uses,
+# without its type and range checks, which cost more than the draw. A value
+# is always drawn within the width, and a plain assignment is used where
+# the queue is not found.
+def junk_writer(handle, width):
+    if _schedule_write is None:
+        def write(value):
+            handle.value = value
+        return write
+    action = _GPISetAction.DEPOSIT
+    if width > 32:
+        setter = handle._handle.set_signal_val_binstr
+        layout = f"0{width}b"
+
+        def write(value):
+            _schedule_write(handle, setter, action, format(value, layout))
+    else:
+        setter = handle._handle.set_signal_val_int
+
+        def write(value):
+            _schedule_write(handle, setter, action, value)
+    return write
 
 
 def read_bytes(handle, count):
@@ -44,6 +73,8 @@ class IssueDriver:
         }
         self.widths = {"opcode": 6, "fmt": 3, "rm": 3, "src0": 5, "src1": 5,
                        "src2": 5, "dst": 5, "tag": 8, "host": 64}
+        self.junk_writes = [(junk_writer(self.fields[name], width), width)
+                            for name, width in self.widths.items()]
         self.queue = deque()
         self.current = None
         self.next_tag = 0
@@ -77,8 +108,9 @@ class IssueDriver:
             self.driven_valid = valid
         if self.current is None:
             if self.junk:
-                for name, handle in self.fields.items():
-                    handle.value = self.rng.getrandbits(self.widths[name])
+                draw = self.rng.getrandbits
+                for write, width in self.junk_writes:
+                    write(draw(width))
 
     def accepted(self, ready):
         """Return (instr, tag) when the offered operation transfers at the
@@ -312,11 +344,12 @@ class L1Model:
         eligible = [request for index, request in enumerate(self.pending)
                     if request.due <= cycle
                     and not any(older.overlaps(request) for older in self.pending[:index])]
-        stores = [request for request in eligible if request.write]
-        for request in stores:
-            self.pending.remove(request)
-            self._perform(request)
-        eligible = [request for request in eligible if not request.write]
+        if eligible:
+            stores = [request for request in eligible if request.write]
+            for request in stores:
+                self.pending.remove(request)
+                self._perform(request)
+            eligible = [request for request in eligible if not request.write]
         if eligible:
             request = self.rng.choice(eligible)
             self.pending.remove(request)
@@ -325,7 +358,7 @@ class L1Model:
 
         # A late response from before a reset, or a stray one, must never
         # carry the tag of an outstanding load.
-        busy = self.outstanding_tags()
+        busy = self.outstanding_tags() if self.pending else set()
         if response is None and self.late:
             request = self.late[0]
             if request.tag not in busy:

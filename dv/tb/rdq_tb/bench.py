@@ -122,6 +122,7 @@ class Bench:
         self.wb_sources = len(self.wb_nets)
 
         self.cycle = 0
+        self.edge = RisingEdge(dut.clk)
         self.clock = None
         self.loop = None
         self.rst_n = dut.rst_n
@@ -256,16 +257,18 @@ class Bench:
     # Cycle loop
     # ------------------------------------------------------------------------
     async def _run(self):
-        clk = self.dut.clk
+        edge = self.edge
+        settled = ReadOnly()
         while True:
-            await RisingEdge(clk)
+            await edge
             self.cycle += 1
             if self.random_inputs:
                 self._randomize_inputs()
                 continue
             self._drive()
-            await self._reset_step()
-            await ReadOnly()
+            if self.reset_plan is not None:
+                await self._reset_step()
+            await settled
             self._sample()
 
     def _drive(self):
@@ -558,8 +561,9 @@ class Bench:
     # Test helpers
     # ------------------------------------------------------------------------
     async def wait_cycles(self, count):
+        edge = self.edge
         for _ in range(count):
-            await RisingEdge(self.dut.clk)
+            await edge
             if self.hung or len(self.errors) > ERROR_LIMIT:
                 raise AssertionError(self.summary())
 
