@@ -109,11 +109,42 @@ class DivOp:
 # ----------------------------------------------------------------------------
 # Bench
 # ----------------------------------------------------------------------------
+class Inputs:
+    """Writes an input only when its value changes, and reads outputs from
+    their simulator handles, because the handle layer otherwise costs more
+    than the rest of the bench. Every write to these inputs goes through
+    the one instance below."""
+
+    def __init__(self):
+        self.handles = {}
+        self.driven = {}
+
+    def handle(self, dut, name):
+        handle = self.handles.get(name)
+        if handle is None:
+            handle = self.handles[name] = getattr(dut, name)
+        return handle
+
+    def write(self, dut, name, value):
+        if self.driven.get(name) != value:
+            self.handle(dut, name).value = value
+            self.driven[name] = value
+
+    def read(self, dut, name):
+        return int(self.handle(dut, name)._handle.get_signal_val_binstr(), 2)
+
+
+PINS = Inputs()
+IDLE = (("iss_valid_e1", 0), ("iss_opcode_e1", 0), ("iss_format_e1", FMT_B128),
+        ("iss_rm_e1", 0), ("iss_src0_e1", 0), ("iss_src1_e1", 0), ("iss_valid_e4", 0),
+        ("iss_opcode_e4", 0), ("iss_format_e4", 0), ("iss_rm_e4", 0))
+
+
 async def start(dut):
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns", impl="gpi").start())
     idle(dut)
-    dut.cr_enables.value = 0
-    dut.iss_div_cancel.value = 0
+    PINS.write(dut, "cr_enables", 0)
+    PINS.write(dut, "iss_div_cancel", 0)
     dut.rst_n.value = 0
     await RisingEdge(dut.clk)
     await RisingEdge(dut.clk)
@@ -121,17 +152,12 @@ async def start(dut):
     dut.rst_n.value = 1
 
 
-def idle(dut):
-    dut.iss_valid_e1.value = 0
-    dut.iss_opcode_e1.value = 0
-    dut.iss_format_e1.value = FMT_B128
-    dut.iss_rm_e1.value = 0
-    dut.iss_src0_e1.value = 0
-    dut.iss_src1_e1.value = 0
-    dut.iss_valid_e4.value = 0
-    dut.iss_opcode_e4.value = 0
-    dut.iss_format_e4.value = 0
-    dut.iss_rm_e4.value = 0
+def idle(dut, values=None):
+    """Drive the idle values, with values (name to value) over them."""
+    for name, value in IDLE:
+        if values is not None:
+            value = values.get(name, value)
+        PINS.write(dut, name, value)
 
 
 class Timeline:
@@ -177,12 +203,12 @@ class Timeline:
             await FallingEdge(dut.clk)
 
             # Outputs of this cycle
-            valid = int(dut.div_valid_e4.value)
+            valid = PINS.read(dut, "div_valid_e4")
             if valid != int(cycle in by_e4):
                 failures.append(f"cycle {cycle}: div_valid_e4 {valid}, expected "
                                 f"{int(cycle in by_e4)}"
                                 + (f" for {by_e4[cycle].text()}" if cycle in by_e4 else ""))
-            ec_valid = int(dut.div_ec_valid.value)
+            ec_valid = PINS.read(dut, "div_ec_valid")
             if ec_valid != int(cycle in by_ec):
                 failures.append(f"cycle {cycle}: div_ec_valid {ec_valid}, expected "
                                 f"{int(cycle in by_ec)}")
@@ -190,7 +216,7 @@ class Timeline:
                 ec_checked += 1
                 op = by_ec[cycle]
                 want = self.ec_check(op)
-                got = int(dut.div_ec_ok.value)
+                got = PINS.read(dut, "div_ec_ok")
                 if got != want:
                     failures.append(f"{op.text()} enables {op.enables:05b}: div_ec_ok {got}, "
                                     f"expected {want}")
@@ -198,32 +224,27 @@ class Timeline:
                 op = by_e8[cycle]
                 checked += 1
                 outcome = op.expected()
-                got_valid = int(dut.chain_valid_e8.value)
-                data = int(dut.pak_data_e8.value)
-                flags = int(dut.pak_flags_e8.value)
+                got_valid = PINS.read(dut, "chain_valid_e8")
+                data = PINS.read(dut, "pak_data_e8")
+                flags = PINS.read(dut, "pak_flags_e8")
                 if (got_valid, data, flags) != (1, outcome.result, outcome.flags):
                     failures.append(f"{op.text()}\n  got      {data:#034x} flags {flags:05b}"
                                     f"\n  expected {outcome.result:#034x} flags "
                                     f"{outcome.flags:05b}")
 
             # Inputs of this cycle
-            idle(dut)
-            dut.iss_div_cancel.value = int(cycle in self.cancels)
+            values = {}
             if cycle in by_e1:
                 op = by_e1[cycle]
-                dut.iss_valid_e1.value = 1
-                dut.iss_opcode_e1.value = op.opcode
-                dut.iss_format_e1.value = op.fmt
-                dut.iss_rm_e1.value = op.rm
-                dut.iss_src0_e1.value = op.a
-                dut.iss_src1_e1.value = op.b
-                dut.cr_enables.value = op.enables
+                values.update(iss_valid_e1=1, iss_opcode_e1=op.opcode, iss_format_e1=op.fmt,
+                              iss_rm_e1=op.rm, iss_src0_e1=op.a, iss_src1_e1=op.b)
+                PINS.write(dut, "cr_enables", op.enables)
             if cycle in by_e4:
                 op = by_e4[cycle]
-                dut.iss_valid_e4.value = 1
-                dut.iss_opcode_e4.value = op.opcode
-                dut.iss_format_e4.value = op.fmt
-                dut.iss_rm_e4.value = op.rm
+                values.update(iss_valid_e4=1, iss_opcode_e4=op.opcode, iss_format_e4=op.fmt,
+                              iss_rm_e4=op.rm)
+            idle(dut, values)
+            PINS.write(dut, "iss_div_cancel", int(cycle in self.cancels))
 
         for text in failures[:12]:
             dut._log.error("%s", text)

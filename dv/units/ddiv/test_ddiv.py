@@ -85,19 +85,48 @@ def div_op(fmt_code, rm, a, b, text=""):
 # ----------------------------------------------------------------------------
 
 
+class Inputs:
+    """Writes an input only when its value changes, and reads outputs from
+    their simulator handles, because the handle layer otherwise costs more
+    than the rest of the bench. Every write to these inputs goes through
+    the one instance below."""
+
+    def __init__(self):
+        self.handles = {}
+        self.driven = {}
+
+    def handle(self, dut, name):
+        handle = self.handles.get(name)
+        if handle is None:
+            handle = self.handles[name] = getattr(dut, name)
+        return handle
+
+    def write(self, dut, name, value):
+        if self.driven.get(name) != value:
+            self.handle(dut, name).value = value
+            self.driven[name] = value
+
+    def read(self, dut, name):
+        return int(self.handle(dut, name)._handle.get_signal_val_binstr(), 2)
+
+
+PINS = Inputs()
+
+
 def drive(dut, op):
-    dut.iss_valid_e1.value = 1 if op else 0
-    dut.iss_opcode_e1.value = defs.OP_DIV if op else 0
-    dut.iss_format_e1.value = op["fmt"] if op else 0
-    dut.iss_rm_e1.value = op["rm"] if op else 0
-    dut.data0_e1.value = op["a"] if op else 0
-    dut.data1_e1.value = op["b"] if op else 0
+    write = PINS.write
+    write(dut, "iss_valid_e1", 1 if op else 0)
+    write(dut, "iss_opcode_e1", defs.OP_DIV if op else 0)
+    write(dut, "iss_format_e1", op["fmt"] if op else 0)
+    write(dut, "iss_rm_e1", op["rm"] if op else 0)
+    write(dut, "data0_e1", op["a"] if op else 0)
+    write(dut, "data1_e1", op["b"] if op else 0)
 
 
 async def start(dut):
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns", impl="gpi").start())
     drive(dut, None)
-    dut.iss_div_cancel.value = 0
+    PINS.write(dut, "iss_div_cancel", 0)
     dut.rst_n.value = 0
     await RisingEdge(dut.clk)
     await RisingEdge(dut.clk)
@@ -140,19 +169,19 @@ async def run_stream(dut, ops, name, gap=0, cancels=()):
     e1_at = {op["issue"] + 1: index for index, op in enumerate(ops)}
     for now in range(1, end + 1):
         await FallingEdge(dut.clk)
-        valid = int(dut.ddiv_valid_e4.value)
+        valid = PINS.read(dut, "ddiv_valid_e4")
         if valid != (now in valid_due):
             timing_errors.append(f"cycle {now}: ddiv_valid_e4={valid}, expected {int(now in valid_due)}")
         if now in e8_due:
             op = ops[e8_due[now]]
-            got = (int(dut.pak_data_e8.value), int(dut.pak_flags_e8.value))
+            got = (PINS.read(dut, "pak_data_e8"), PINS.read(dut, "pak_flags_e8"))
             checked += 1
-            if int(dut.chain_valid_e8.value) != 1 or got != (op["result"], op["flags"]):
+            if PINS.read(dut, "chain_valid_e8") != 1 or got != (op["result"], op["flags"]):
                 failures.append((op["text"], got, (op["result"], op["flags"])))
         drive(dut, ops[e1_at[now]] if now in e1_at else None)
-        dut.iss_div_cancel.value = 1 if now in cancel_cycles else 0
+        PINS.write(dut, "iss_div_cancel", 1 if now in cancel_cycles else 0)
     drive(dut, None)
-    dut.iss_div_cancel.value = 0
+    PINS.write(dut, "iss_div_cancel", 0)
 
     for text, got, exp in failures[:10]:
         dut._log.error("%s\n  got      data=%#x flags=%#x\n  expected data=%#x flags=%#x",
