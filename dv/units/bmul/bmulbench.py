@@ -118,10 +118,40 @@ def window_of(a, b):
 # ----------------------------------------------------------------------------
 # Driver
 # ----------------------------------------------------------------------------
+class Inputs:
+    """Writes an input only when its value changes, and reads outputs from
+    their simulator handles, because the handle layer otherwise costs more
+    than the rest of the bench. Every write to these inputs goes through
+    the one instance below."""
+
+    def __init__(self):
+        self.handles = {}
+        self.driven = {}
+
+    def handle(self, dut, name):
+        handle = self.handles.get(name)
+        if handle is None:
+            handle = self.handles[name] = getattr(dut, name)
+        return handle
+
+    def write(self, dut, name, value):
+        if self.driven.get(name) != value:
+            self.handle(dut, name).value = value
+            self.driven[name] = value
+
+    def read(self, dut, name):
+        return int(self.handle(dut, name)._handle.get_signal_val_binstr(), 2)
+
+
+PINS = Inputs()
+IDLE = (("is_valid", 0), ("is_opcode", 0), ("is_format", FMT_B128), ("is_rm", 0),
+        ("is_host", 0), ("is_src0", 0), ("is_src1", 0), ("is_src2", 0))
+
+
 async def start(dut):
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns", impl="gpi").start())
     idle(dut)
-    dut.iss_flush.value = 0
+    PINS.write(dut, "iss_flush", 0)
     dut.rst_n.value = 0
     await RisingEdge(dut.clk)
     await RisingEdge(dut.clk)
@@ -130,25 +160,15 @@ async def start(dut):
 
 
 def idle(dut):
-    dut.is_valid.value = 0
-    dut.is_opcode.value = 0
-    dut.is_format.value = FMT_B128
-    dut.is_rm.value = 0
-    dut.is_host.value = 0
-    dut.is_src0.value = 0
-    dut.is_src1.value = 0
-    dut.is_src2.value = 0
+    for name, value in IDLE:
+        PINS.write(dut, name, value)
 
 
 def drive(dut, op):
-    dut.is_valid.value = 1
-    dut.is_opcode.value = op["opcode"]
-    dut.is_format.value = op.get("fmt", FMT_B128)
-    dut.is_rm.value = op["rm"]
-    dut.is_host.value = op.get("host", 0)
-    dut.is_src0.value = op["a"]
-    dut.is_src1.value = op.get("b", 0)
-    dut.is_src2.value = op.get("c", 0)
+    values = (1, op["opcode"], op.get("fmt", FMT_B128), op["rm"], op.get("host", 0), op["a"],
+              op.get("b", 0), op.get("c", 0))
+    for (name, _), value in zip(IDLE, values):
+        PINS.write(dut, name, value)
 
 
 async def run_stream(dut, ops, name, flush_at=None, on_e4=None, spacing=INTERVAL):
@@ -169,10 +189,11 @@ async def run_stream(dut, ops, name, flush_at=None, on_e4=None, spacing=INTERVAL
     while cycle < horizon:
         await FallingEdge(dut.clk)
         # Hand-over timing: the engine and the reservation agree in every cycle.
-        valid_e4 = int(dut.bmul_valid_e4.value)
+        valid_e4 = PINS.read(dut, "bmul_valid_e4")
+        ctl_valid_e4 = PINS.read(dut, "ctl_valid_e4")
         want_e4 = cycle in expect_e4
-        if valid_e4 != want_e4 or int(dut.ctl_valid_e4.value) != want_e4:
-            timing.append((cycle, valid_e4, int(dut.ctl_valid_e4.value), want_e4))
+        if valid_e4 != want_e4 or ctl_valid_e4 != want_e4:
+            timing.append((cycle, valid_e4, ctl_valid_e4, want_e4))
         if want_e4 and on_e4 is not None:
             on_e4(dut, expect_e4[cycle], failures)
         if cycle in expect_e8:
@@ -180,12 +201,12 @@ async def run_stream(dut, ops, name, flush_at=None, on_e4=None, spacing=INTERVAL
             checked += 1
             # Operations checked only at the hand-over carry no E8 result.
             if "expect" in op:
-                got = (int(dut.pak_data_e8.value), int(dut.pak_flags_e8.value))
+                got = (PINS.read(dut, "pak_data_e8"), PINS.read(dut, "pak_flags_e8"))
                 if got != op["expect"]:
                     failures.append((op["text"], got, op["expect"]))
         idle(dut)
         flush = cycle in flush_at
-        dut.iss_flush.value = int(flush)
+        PINS.write(dut, "iss_flush", int(flush))
         if flush:
             for e4 in [e for e in expect_e4 if e > cycle]:
                 expect_e8.pop(e4 + 4, None)
