@@ -27,11 +27,13 @@ def initial_byte(addr):
     return ((addr * 0x9E3779B1) >> 11) & 0xFF
 
 
+# The bit string comes from the simulator handle, which costs far less
+# than building a LogicArray. int() refuses any bit that is not 0 or 1.
 def read(handle):
-    value = handle.value
-    if not value.is_resolvable:
+    try:
+        return int(handle._handle.get_signal_val_binstr(), 2)
+    except ValueError:
         return None
-    return int(value)
 
 
 # -----------------------------------------------------------------------------
