@@ -81,7 +81,7 @@ async def test_random_every_built_class(dut):
                     illegal=0.01, dynamic=0.3)
     stream = RandomStream(rng, mix)
     drawn = set()
-    # 1500 draws hold every built pair for each of the sweep's 20 seeds
+    # 1500 draws hold every built pair for each of the seeds 1 to 20
     total = max(1500, RANDOM_OPS // 10)
     sent = 0
     while sent < total:
