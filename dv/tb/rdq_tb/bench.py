@@ -42,7 +42,9 @@ def scaled(name, default):
 
 
 # Operations shared by the random tests; the suite's run time scales with it.
-RANDOM_OPS = scaled("RDQ_RANDOM_OPS", 20000)
+# The seed sweep runs the random tests at the longer SWEEP_LENGTH.
+RANDOM_OPS = scaled("RDQ_RANDOM_OPS", 6000)
+SWEEP_LENGTH = 20000
 
 
 async def open_bench(dut, name, gap=0.0, ready=1.0, ack_delay=(0, 6),
@@ -120,6 +122,7 @@ class Bench:
         self.wb_sources = len(self.wb_nets)
 
         self.cycle = 0
+        self.edge = RisingEdge(dut.clk)
         self.clock = None
         self.loop = None
         self.rst_n = dut.rst_n
@@ -175,7 +178,7 @@ class Bench:
         if not random_input_cycles:
             for handle in (dut.issue_valid, dut.trap_ack, dut.mrsp_valid):
                 handle.value = 0
-        self.clock = Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps")
+        self.clock = Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps", impl="gpi")
         self.clock.start()
         self.loop = cocotb.start_soon(self._run())
         if random_input_cycles:
@@ -254,16 +257,18 @@ class Bench:
     # Cycle loop
     # ------------------------------------------------------------------------
     async def _run(self):
-        clk = self.dut.clk
+        edge = self.edge
+        settled = ReadOnly()
         while True:
-            await RisingEdge(clk)
+            await edge
             self.cycle += 1
             if self.random_inputs:
                 self._randomize_inputs()
                 continue
             self._drive()
-            await self._reset_step()
-            await ReadOnly()
+            if self.reset_plan is not None:
+                await self._reset_step()
+            await settled
             self._sample()
 
     def _drive(self):
@@ -556,8 +561,9 @@ class Bench:
     # Test helpers
     # ------------------------------------------------------------------------
     async def wait_cycles(self, count):
+        edge = self.edge
         for _ in range(count):
-            await RisingEdge(self.dut.clk)
+            await edge
             if self.hung or len(self.errors) > ERROR_LIMIT:
                 raise AssertionError(self.summary())
 
