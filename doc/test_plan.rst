@@ -33,9 +33,11 @@ The completion buffer, scoreboard, commit progress and queue order are also
 proved with SymbiYosys at full size (``make formal``, described in
 ``dv/formal/README.rst``). Each proved property is written as a concurrent
 assertion in the bound checker as well. Line and branch coverage is measured
-under Verilator with the same testbenches (``make coverage``). The same run
-counts the cover points of section 3 and reports toggle coverage per RTL
-file, the latter without a target and from the top-level tests only.
+under Verilator with the same top-level testbench (``make coverage``), and
+the same run counts the cover points of section 3. ``make coverage-units``
+adds the unit testbenches to that figure, and ``make coverage-toggle``
+reports toggle coverage per RTL file from the top-level tests, without a
+target. Both run outside CI.
 
 Every random stream, in the unit tests and at the top, is seeded from the run
 seed (``SIM_SEED``, or ``RDQ_SEED`` when set) mixed with the test's name. CI
