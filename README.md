@@ -86,18 +86,18 @@ that measured it. Timing figures are for ASAP7 at 2353 ps (425 MHz).
 | Decimal128 and decimal64 divide latency       | 48, 28          | 48 and 28, spread 0                        | test        |
 | Binary128 divide and square root latency      | 66              | 66, spread 0                               | test        |
 | Pipeline issue while a divide runs            | keeps issuing   | 0.98 per cycle (one slot per divide)       | test        |
-| Top-level, unit and model tests               | all pass        | 464 passed, 0 failed, no known failure listed; `test_rint_whole`, added after that run, passes on its own                                    | test        |
-| Seed sweep, 20 seeds                          | no mismatch, spread 0 | 280 tests, 722,436 operations, 0 mismatches, spread 0 for every class, on an earlier tree (see below) | sweep |
+| Top-level, unit and model tests               | all pass        | 471 passed, 0 failed, no known failure listed (149 model, the unit benches and the top-level modules) | test |
+| Seed sweep, 20 seeds                          | no mismatch, spread 0 | 360 tests, 849,527 operations, 0 mismatches, spread 0 for every class | sweep |
 | Clock, full design synthesized                | 425 MHz         | met by the layout estimate (27.3 ps), 172,361 cells; -194.2 ps before buffer repair (known issues) | synth |
 | Clock, placed and routed per unit             | 425 MHz, WC and BC, setup and hold | 21 of 21 runs pass; every net routed, 0 router violations, no negative setup or hold slack at WC or BC | pnr |
 | Routed netlists equal to the RTL              | every run       | 20 of 20 routed runs proved equal, unknown values free in every run (the nine units, `rdq_iss` as its eleven parts) | pnr-equiv |
 | Synthesized top, one mixed top-level test     | passes          | passes (`test_random_mixed`, 165 operations, 0 mismatches) | gls |
 | Synthesized top from X, control outputs after reset | all known | all known in each of the 64 cycles after reset (`test_top_xstart` on the netlist)                                  | gls         |
-| Line and branch coverage, all tests           | 90 %            | 99.9 % lines (2,467 of 2,470), 100.0 % branches (1,134 of 1,134); top-level tests alone 99.9 % and 99.9 %                                    | coverage    |
-| Cover points of the test plan                 | every point hit | 1,444 of 1,444 bins hit, none excluded                                   | coverage    |
+| Line and branch coverage, top-level tests     | 90 %            | 99.9 % lines (2,453 of 2,456), 99.9 % branches (1,151 of 1,152) | coverage |
+| Cover points of the test plan                 | every point hit | 1,444 of 1,444 bins hit, none excluded | coverage |
 | Toggle coverage, top-level tests              | no target       | 96.3 % of toggle points over the shipped RTL (per file in the report)                                   | coverage    |
-| Mutants caught of 30                          | 30 (2 waived)   | 29 of 30 killed, M32 waived with its reason (`dv/mutants/waivers.txt`)                                      | mutants     |
-| Proofs of the issue unit                      | every property proved | 12 of 12 runs pass: 8 k-induction proofs and 4 cover runs, engine, load and store operations allowed into IS in the engine runs                             | formal      |
+| Mutants caught of 30                          | 30 (2 waived)   | 29 of 30 killed, M32 waived with its reason (`dv/mutants/waivers.txt`) | mutants |
+| Proofs of the issue unit                      | every property proved | 12 of 12 runs pass: 8 k-induction proofs and 4 cover runs, engine, load and store operations allowed into IS in the engine runs | formal |
 | CI run (`.ci/run`)                            | 30 min (8 cores), 90 min (2 cores) | 46 min with 6 cores of a machine shared with other jobs (over the target); the 2-core run had not finished when this tree landed        | all six     |
 
 The latency and throughput lines are printed by `test_top_perf` and by the
@@ -106,26 +106,27 @@ latency monitor of every top-level test as `LATENCY`, `INTERVAL` and
 
 ### Seed sweep
 
-`make sweep` runs the random top-level tests (`test_top_random`,
-`test_early_ack_random`, `test_mem_random`, `test_mem_errors`,
-`test_mul_random`, `test_ops_random`, `test_div_random`,
-`test_retire_patterns` and `test_retire_across_trap`) over seeds 1 to 20. It
-was run on the tree before the retire register, the `WRCR` stall count and
-the last timing changes, and has not been run again on this tree. Load
-latency has no fixed value.
+`make sweep` runs the random top-level tests over seeds 1 to 20 with 20,000
+operations per random stream, where CI runs 6,000 on seed 1. The tests are
+every test of `test_top_random`, and `test_early_ack_random`,
+`test_mem_random`, `test_mem_errors`, `test_mul_random`, `test_mul_mix`,
+`test_ops_random`, `test_div_random`, `test_retire_patterns`,
+`test_retire_across_trap`, `test_reset_mid_traffic` and `test_random_pool`.
+On the release tree it ran 360 tests with 849,527 operations, and found no
+failure and no mismatch. Load latency has no fixed value.
 
 | Class  | Shortest | Longest | Operations |
 |--------|----------|---------|------------|
-| pipe   | 8        | 8       | 516,069    |
-| bmul   | 13       | 13      | 6,093      |
-| fma    | 16       | 16      | 6,168      |
-| dcvt   | 13       | 13      | 48,189     |
-| dmul16 | 24       | 24      | 6,252      |
-| dmul34 | 42       | 42      | 7,319      |
-| ddiv16 | 28       | 28      | 5,443      |
-| ddiv34 | 48       | 48      | 6,693      |
-| bdiv   | 66       | 66      | 10,667     |
-| load   | 4        | 663     | 30,936     |
+| pipe   | 8        | 8       | 621,565    |
+| bmul   | 13       | 13      | 7,300      |
+| fma    | 16       | 16      | 7,371      |
+| dcvt   | 13       | 13      | 53,300     |
+| dmul16 | 24       | 24      | 7,497      |
+| dmul34 | 42       | 42      | 8,469      |
+| ddiv16 | 28       | 28      | 5,529      |
+| ddiv34 | 48       | 48      | 6,751      |
+| bdiv   | 66       | 66      | 10,773     |
+| load   | 4        | 535     | 31,405     |
 
 ### Place and route
 
