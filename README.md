@@ -255,6 +255,23 @@ Verification:
   each of the 64 cycles after reset.
 - The Verilator waivers of the unit include files would also hide a
   constant that no module uses.
+- CI runs each random stream with 6,000 operations on seed 1, so a single
+  CI run is less likely to meet a rare fault than the 20,000-operation
+  streams of `make sweep`, which runs outside CI. The every-class test keeps
+  at least 1,500 operations, a length checked by replaying its random draws
+  for seeds 1 to 20 outside the simulator.
+- The coverage target runs the top-level tests alone. One branch arm
+  (`rdq_ddiv.v` line 467, the exact arm of the preferred exponent) is reached only by the unit
+  benches, which `make coverage-units` adds outside CI.
+- Each mutant row names the quickest test found to kill it, picked among
+  the tests of the modules that were timed: seven top-level modules, and
+  the unit benches whose sources hold the mutated file. A quicker killer
+  may exist elsewhere.
+- The benches read and write signals through internals of cocotb 2.1.0,
+  which `dv/requirements.txt` pins, so a newer cocotb must be checked
+  against them. A write falls back to a plain assignment where those
+  internals are missing, a read does not.
+
 CI:
 
 - `.ci/run` took 46 minutes when limited to 6 cores (taskset) on a machine
@@ -272,5 +289,6 @@ make lint test elab mutants formal coverage
 ```
 
 CI (`.ci/run`) runs these six targets side by side. `make synth`, `make pnr`,
-`make pnr-equiv`, `make gls` and `make sweep` run outside CI.
+`make pnr-equiv`, `make gls`, `make sweep`, `make coverage-toggle` and
+`make coverage-units` run outside CI.
 `tools/README.rst` lists the tool that runs each step and its version.
