@@ -261,8 +261,9 @@ Verification:
   at least 1,500 operations, a length checked by replaying its random draws
   for seeds 1 to 20 outside the simulator.
 - The coverage target runs the top-level tests alone. One branch arm
-  (`rdq_ddiv.v` line 467, the exact arm of the preferred exponent) is reached only by the unit
-  benches, which `make coverage-units` adds outside CI.
+  (`rdq_ddiv.v` line 467, the exact arm of the preferred exponent) is
+  reached only by the unit benches, which `make coverage-units` adds outside
+  CI.
 - Each mutant row names the quickest test found to kill it, picked among
   the tests of the modules that were timed: seven top-level modules, and
   the unit benches whose sources hold the mutated file. A quicker killer
