@@ -95,7 +95,7 @@ that measured it. Timing figures are for ASAP7 at 2353 ps (425 MHz).
 | Synthesized top from X, control outputs after reset | all known | all known in each of the 64 cycles after reset (`test_top_xstart` on the netlist)                                  | gls         |
 | Line and branch coverage, top-level tests     | 90 %            | 99.9 % lines (2,453 of 2,456), 99.9 % branches (1,151 of 1,152) | coverage |
 | Cover points of the test plan                 | every point hit | 1,444 of 1,444 bins hit, none excluded | coverage |
-| Toggle coverage, top-level tests              | no target       | 96.3 % of toggle points over the shipped RTL (per file in the report)                                   | coverage    |
+| Toggle coverage, top-level tests              | no target       | 96.3 % of toggle points over the shipped RTL (471,514 of 489,800, per file in the report) | coverage-toggle |
 | Mutants caught of 30                          | 30 (2 waived)   | 29 of 30 killed, M32 waived with its reason (`dv/mutants/waivers.txt`) | mutants |
 | Proofs of the issue unit                      | every property proved | 12 of 12 runs pass: 8 k-induction proofs and 4 cover runs, engine, load and store operations allowed into IS in the engine runs | formal |
 | CI run (`.ci/run`)                            | 30 min (8 cores), 90 min (2 cores) | 46 min with 6 cores of a machine shared with other jobs (over the target); the 2-core run had not finished when this tree landed        | all six     |
