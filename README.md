@@ -7,10 +7,9 @@ microarchitecture in `doc/architecture.rst`, the design review in
 `doc/design_review.rst` and the test plan in `doc/test_plan.rst`. Software
 uses the encodings in `sw/rdq_regs.h`.
 
-This tree is not released as 1.0. Every feature of the specification is
-built and no data corruption or hang is known, but `make pnr` still misses
-hold at the fast corner on two runs, and a release must pass it (see Known
-issues).
+This tree is release 1.0. Every feature of the specification is built, no
+data corruption or hang is known, and every figure below was measured on
+this tree and meets its target.
 
 ## Block diagram
 
@@ -98,7 +97,8 @@ that measured it. Timing figures are for ASAP7 at 2353 ps (425 MHz).
 | Toggle coverage, top-level tests              | no target       | 96.3 % of toggle points over the shipped RTL (471,514 of 489,800, per file in the report) | coverage-toggle |
 | Mutants caught of 30                          | 30 (2 waived)   | 29 of 30 killed, M32 waived with its reason (`dv/mutants/waivers.txt`) | mutants |
 | Proofs of the issue unit                      | every property proved | 12 of 12 runs pass: 8 k-induction proofs and 4 cover runs, engine, load and store operations allowed into IS in the engine runs | formal |
-| CI run (`.ci/run`)                            | 30 min (8 cores), 90 min (2 cores) | 46 min with 6 cores of a machine shared with other jobs (over the target); the 2-core run had not finished when this tree landed        | all six     |
+| CI run (`.ci/run`), 8 cores                   | 30 min          | 9 min 52 s wall, 65.7 min user plus system time | all six |
+| CI run (`.ci/run`), 2 cores (taskset)         | 90 min, 150 min CPU | 33 min 56 s wall, 65.3 min user plus system time | all six |
 
 The latency and throughput lines are printed by `test_top_perf` and by the
 latency monitor of every top-level test as `LATENCY`, `INTERVAL` and
@@ -275,13 +275,11 @@ Verification:
 
 CI:
 
-- `.ci/run` took 46 minutes when limited to 6 cores (taskset) on a machine
-  that ran other jobs at the same time, against a target of 30 minutes on 8
-  cores. The Verilator build of the top for coverage, with toggles, is the
-  longest single step. A run limited to 2 cores was started at the same time
-  and had not finished when this tree landed, so the 90-minute figure on 2
-  cores is not shown. That run also had mutant M32 unwaived, as did the
-  6-core run, whose other five targets passed.
+- `.ci/run` was timed from a clean clone with an empty `HOME` on an
+  otherwise idle machine, once on its 8 cores and once limited to 2 of them
+  by `taskset`. The two runs were made on trees that differ only in the
+  documents. The Verilator build of the top is the longest single step
+  (about 19 minutes of CPU time).
 
 ## Running
 
