@@ -508,12 +508,17 @@ Value    Name        Value    Name        Value    Name        Value    Name
 0x01     ``SUB``     0x09     ``RINTX``   0x11     ``FMA``     0x21     ``MVHH``
 0x02     ``CMPQ``    0x0A     ``SCALEB``  0x12     ``DIV``     0x22     ``MVRL``
 0x03     ``CMPS``    0x0B     ``LOGB``    0x13     ``SQRT``    0x23     ``MVRH``
-0x04     ``MIN``     0x0C     ``CLASS``   0x18     ``CVTW``    0x28     ``LD``
-0x05     ``MAX``     0x0D     ``NEG``     0x19     ``CVTN``    0x29     ``ST``
-0x06     ``QUANT``   0x0E     ``ABS``     0x1A     ``CVTSF``   0x30     ``RDCR``
-0x07     ``SAMEQ``   0x0F     ``CPSGN``   0x1B     ``CVTUF``   0x31     ``WRCR``
+0x04     ``MIN``     0x0C     ``CLASS``   0x14     ``CVTD32``  0x28     ``LD``
+0x05     ``MAX``     0x0D     ``NEG``     0x15     ``CVTD64``  0x29     ``ST``
+0x06     ``QUANT``   0x0E     ``ABS``     0x16     ``CVTD128`` 0x30     ``RDCR``
+0x07     ``SAMEQ``   0x0F     ``CPSGN``   0x18     ``CVTW``    0x31     ``WRCR``
+\                                         0x19     ``CVTN``
+\                                         0x1A     ``CVTSF``
+\                                         0x1B     ``CVTUF``
 \                                         0x1C     ``CVTFS``
 \                                         0x1D     ``CVTFU``
+\                                         0x1E     ``CVTB64``
+\                                         0x1F     ``CVTB128``
 =======  ==========  =======  ==========  =======  ==========  =======  ========
 
 10.2  Formats
@@ -611,7 +616,9 @@ registers named by ``issue_src0`` to ``issue_src2``, ``d`` is
 ``issue_dst``, and ``h`` is ``issue_host``. A result goes to the register
 ``d`` or, marked *host*, to ``retire_host``. The latency classes are defined in
 section 13.1. The formats of conversions name the source (``CVTW``, ``CVTN``,
-``CVTFS``, ``CVTFU``) or the destination (``CVTSF``, ``CVTUF``).
+``CVTFS``, ``CVTFU`` and the five conversions between the radixes) or the
+destination (``CVTSF``, ``CVTUF``). The conversions between the radixes name
+their destination in the opcode.
 
 .. list-table::
    :header-rows: 1
@@ -764,6 +771,27 @@ section 13.1. The formats of conversions name the source (``CVTW``, ``CVTN``,
      - d = squareRoot(s0)
      - NV NX
      - BDIV
+   * - 0x14
+     - ``CVTD32``
+     - B64 B128
+     - s0
+     - d = s0 converted to D32, section 11.7
+     - NV OF UF NX
+     - CVBD
+   * - 0x15
+     - ``CVTD64``
+     - B64 B128
+     - s0
+     - d = s0 converted to D64, section 11.7
+     - NV OF UF NX
+     - CVBD
+   * - 0x16
+     - ``CVTD128``
+     - B64 B128
+     - s0
+     - d = s0 converted to D128, section 11.7
+     - NV NX
+     - CVBD
    * - 0x18
      - ``CVTW``
      - D32 D64 B64
@@ -806,6 +834,20 @@ section 13.1. The formats of conversions name the source (``CVTW``, ``CVTN``,
      - host = s0 rounded to an unsigned 64-bit integer, section 11.3
      - NV NX
      - DCVT (decimal), PIPE (B128)
+   * - 0x1E
+     - ``CVTB64``
+     - D32 D64 D128
+     - s0
+     - d = s0 converted to B64, section 11.7
+     - NV OF UF NX
+     - CVDB
+   * - 0x1F
+     - ``CVTB128``
+     - D32 D64 D128
+     - s0
+     - d = s0 converted to B128, section 11.7
+     - NV OF UF NX
+     - CVDB
    * - 0x20
      - ``MVHL``
      - any
@@ -982,6 +1024,67 @@ non-canonical encodings, so a signaling NaN stays signaling. A D64 result
 clears bits 127:64 like any other 64-bit result. ``CPSGN`` reads the sign of
 s1 from its format's sign bit.
 
+11.7  Conversions between the radixes
+-------------------------------------
+
+``CVTD32``, ``CVTD64`` and ``CVTD128`` convert a binary64 or binary128
+source to the decimal format that the opcode names, and ``CVTB64`` and
+``CVTB128`` convert a decimal32, decimal64 or decimal128 source to the binary
+format that the opcode names. ``issue_format`` names the source format. Each
+of the twelve pairs converts directly, so a binary source reaches decimal32
+with a single rounding. Decimal sources are decoded as section 12.5 defines,
+non-canonical encodings included.
+
+A finite result is the exact source value rounded once to the destination
+with the rounding attribute (IEEE 754-2008 clause 5.4.2, convertFormat). Its
+flags are raised as for any other rounded result:
+
+* inexact when the result differs from the source value,
+* overflow, with inexact, when the rounded result exceeds the largest finite
+  value of the destination, with the results of section 12.3,
+* underflow, with inexact, for a tiny inexact result, where tininess is
+  detected after rounding for a binary destination and before rounding for a
+  decimal destination (section 12.2).
+
+Whether a pair can overflow or underflow follows from the ranges of its two
+formats, as listed below. ``CVTD128`` therefore raises only invalid and
+inexact.
+
+==========================  ==========================================
+Source and destination      Overflow and underflow possible
+==========================  ==========================================
+B128 to D32, D64            both
+B64 to D32                  both
+B64, B128 to D128           neither
+B64 to D64                  neither
+D32 to B64, B128            neither
+D64 to B128                 neither
+D64, D128 to B64            both
+D128 to B128                both
+==========================  ==========================================
+
+An exact decimal result takes the representable exponent closest to 0
+(section 12.7). 0.5 converts to 5E-1, 1024 to 1024E+0, and 10^22 to D64 as
+1000000000000000E+7. An inexact decimal result has P coefficient digits, or
+the exponent qmin when it is subnormal.
+
+The special operands convert as listed below. A zero and an infinity keep
+their sign. A decimal zero result has exponent 0.
+
+============================  ===============================================
+Source                        Result and flags
+============================  ===============================================
+zero                          zero of the same sign, no flag
+infinity                      infinity of the same sign, no flag
+quiet NaN                     the destination's quiet NaN of section 12.6,
+                              no flag
+signaling NaN                 the same NaN, invalid
+============================  ===============================================
+
+The NaN result of these conversions has sign 0 and payload 0 in every
+destination. Binary NaNs carry no payload in this design (section 12.6), and
+a decimal payload is not translated into a binary one.
+
 12  Numerics
 ============
 
@@ -1004,8 +1107,8 @@ decimal128  34     6144     -6143    6111     -6176    6176
 12.2  Tininess and underflow
 ----------------------------
 
-Binary results (binary128, and binary64 from ``CVTN``) detect tininess after
-rounding. Decimal results detect tininess before rounding, as IEEE 754-2008
+Binary results (binary128, and binary64 from ``CVTN`` and ``CVTB64``) detect
+tininess after rounding. Decimal results detect tininess before rounding, as IEEE 754-2008
 clause 7.5 requires for decimal formats. In both radixes the underflow flag is
 raised only for a result that is tiny and inexact, and it is then raised
 together with inexact.
@@ -1054,7 +1157,8 @@ Every decimal result of an arithmetic operation, conversion, ``MIN`` or
 ``MAX`` is encoded canonically. An infinity has the combination field 11110
 and every other bit 0 except the sign. A NaN result is quiet, with the
 combination field 11111, the signaling bit and the rest of the exponent
-continuation 0, and canonical declets.
+continuation 0, and canonical declets. The NaN results of the conversions between the radixes
+are given in section 11.7.
 
 12.6  NaN results
 -----------------
@@ -1101,6 +1205,8 @@ Operation                    Preferred exponent
 ``MIN``, ``MAX``             exponent of the returned operand
 ``CVTW``, ``CVTN``           Q(s0)
 ``CVTSF``, ``CVTUF``         0
+``CVTD32``, ``CVTD64``,       0
+``CVTD128``
 ===========================  ===========================================
 
 ``QUANT`` returns invalid when the coefficient at exponent Q(s1) would need
@@ -1133,12 +1239,19 @@ DMUL34     42        unit busy      D128 ``MUL``
 DDIV16     28        unit busy      D64 ``DIV``
 DDIV34     48        unit busy      D128 ``DIV``
 BDIV       66        unit busy      B128 ``DIV``, ``SQRT``
+CVDB       42        unit busy      ``CVTB64``, ``CVTB128``
+CVBD       46        unit busy      ``CVTD32``, ``CVTD64``, ``CVTD128``
 LOAD       variable  1              ``LD``
 =========  ========  =============  ===============================================
 
 The interval is the smallest distance between the IS cycles of two operations
 of the class. BMUL, FMA and DCVT share the binary multiplier, so any two of
-them are at least 7 cycles apart. The decimal multiplier holds one operation
+them are at least 7 cycles apart. CVDB and CVBD use the binary multiplier as
+well. A conversion of these classes can be in IS 7 or more cycles after a
+BMUL, FMA or DCVT operation. It then holds the multiplier from IS until its
+result reaches the pipeline, 4 cycles before its latency ends, and the next
+operation of any of the five classes can be in IS in that cycle (38 cycles
+after a CVDB operation and 42 after a CVBD operation). The decimal multiplier holds one operation
 from IS until its result reaches the pipeline, 4 cycles before its latency
 ends, and the next decimal multiply can be in IS in that cycle (20 cycles
 after a D64 ``MUL`` and 38 after a D128 ``MUL``). The divide engine holds one

@@ -39,6 +39,11 @@
 #define RDQ_OP_CVTUF        UINT8_C(0x1B)
 #define RDQ_OP_CVTFS        UINT8_C(0x1C)
 #define RDQ_OP_CVTFU        UINT8_C(0x1D)
+#define RDQ_OP_CVTD32       UINT8_C(0x14)
+#define RDQ_OP_CVTD64       UINT8_C(0x15)
+#define RDQ_OP_CVTD128      UINT8_C(0x16)
+#define RDQ_OP_CVTB64       UINT8_C(0x1E)
+#define RDQ_OP_CVTB128      UINT8_C(0x1F)
 
 #define RDQ_OP_MVHL         UINT8_C(0x20)
 #define RDQ_OP_MVHH         UINT8_C(0x21)

@@ -68,6 +68,14 @@ localparam [5:0] RDQ_OP_CVTUF     = 6'h1B;
 localparam [5:0] RDQ_OP_CVTFS     = 6'h1C;
 localparam [5:0] RDQ_OP_CVTFU     = 6'h1D;
 
+// Conversions between the radixes, named by the destination format. The
+// format field names the source.
+localparam [5:0] RDQ_OP_CVTD32    = 6'h14;
+localparam [5:0] RDQ_OP_CVTD64    = 6'h15;
+localparam [5:0] RDQ_OP_CVTD128   = 6'h16;
+localparam [5:0] RDQ_OP_CVTB64    = 6'h1E;
+localparam [5:0] RDQ_OP_CVTB128   = 6'h1F;
+
 // Moves, memory and control
 localparam [5:0] RDQ_OP_MVHL      = 6'h20;
 localparam [5:0] RDQ_OP_MVHH      = 6'h21;
@@ -167,6 +175,8 @@ localparam integer RDQ_LAT_DCVT   = 13;
 localparam integer RDQ_LAT_DDIV16 = 28;
 localparam integer RDQ_LAT_DDIV34 = 48;
 localparam integer RDQ_LAT_BDIV   = 66;
+localparam integer RDQ_LAT_CVDB   = 42;
+localparam integer RDQ_LAT_CVBD   = 46;
 
 // Engine offsets k, IS cycle to E4 cycle. Issue reserves the E4 slot
 // from the same table, so a change here moves both sides together.
@@ -175,6 +185,8 @@ localparam integer RDQ_K_FMA      = 12;
 localparam integer RDQ_K_DMUL16   = 20;
 localparam integer RDQ_K_DMUL34   = 38;
 localparam integer RDQ_K_DCVT     = 9;
+localparam integer RDQ_K_CVDB     = 38;
+localparam integer RDQ_K_CVBD     = 42;
 
 // The divide engine hands its quotient to E4 the same way, so its result
 // leaves E8 at the class latency.
