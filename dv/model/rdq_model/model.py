@@ -33,12 +33,17 @@ LEGAL_FORMATS = {
     defs.OP_FMA:    {B128},
     defs.OP_DIV:    {D64, D128, B128},
     defs.OP_SQRT:   {B128},
+    defs.OP_CVTD32: {B64, B128},
+    defs.OP_CVTD64: {B64, B128},
+    defs.OP_CVTD128: {B64, B128},
     defs.OP_CVTW:   {D32, D64, B64},
     defs.OP_CVTN:   {D64, D128, B128},
     defs.OP_CVTSF:  {D64, D128, B128},
     defs.OP_CVTUF:  {D64, D128, B128},
     defs.OP_CVTFS:  {D64, D128, B128},
     defs.OP_CVTFU:  {D64, D128, B128},
+    defs.OP_CVTB64: {D32, D64, D128},
+    defs.OP_CVTB128: {D32, D64, D128},
     defs.OP_MVHL:   None,
     defs.OP_MVHH:   None,
     defs.OP_MVRL:   None,
@@ -137,6 +142,10 @@ class Model:
             return defs.LAT_FMA
         if op.opcode == defs.OP_SQRT:
             return defs.LAT_BDIV
+        if op.opcode in (defs.OP_CVTD32, defs.OP_CVTD64, defs.OP_CVTD128):
+            return defs.LAT_CVBD
+        if op.opcode in (defs.OP_CVTB64, defs.OP_CVTB128):
+            return defs.LAT_CVDB
         conversions = (defs.OP_CVTSF, defs.OP_CVTUF, defs.OP_CVTFS, defs.OP_CVTFU)
         if op.opcode in conversions and decimal:
             return defs.LAT_DCVT

@@ -16,6 +16,7 @@ import softfloatpy as sf
 
 from . import binfmt
 from . import defs
+from . import radix
 from .binfmt import BIN64, BIN128
 from .decfmt import (DEC32, DEC64, DEC128, DecRecord, INF, QNAN,
                      SNAN, decode, encode, from_decimal, record_to_decimal,
@@ -452,6 +453,9 @@ def execute(opcode, fmt_code, rm, a, b=0, c=0, host=0):
     """Numeric operation on raw register values. rm must be resolved."""
     if rm not in DECIMAL_ROUNDING:
         raise ValueError(f"unresolved rounding attribute {rm}")
+    if opcode in radix.OPCODES:
+        result, flags = radix.convert(opcode, fmt_code, rm, a)
+        return Outcome(result, None, flags)
     if fmt_code in DECIMAL_FORMATS:
         return decimal_op(opcode, DECIMAL_FORMATS[fmt_code], rm, a, b, c, host)
     if fmt_code in BINARY_FORMATS:
