@@ -54,8 +54,8 @@ need_file  = test -f $(1) || { echo "$(1) is missing, so this check cannot run";
 run_and_check = $(MAKE) --no-print-directory -k $(PARALLEL) $(1) || status=1; \
                 $(CHECK) $(1) || status=1
 
-.PHONY: all lint lint-top lint-chk test test-model test-unit test-units \
-        test-top sweep gls elab mutants formal format clean FORCE
+.PHONY: all lint lint-top lint-chk lint-xtab test test-model test-unit test-units \
+        test-top sweep gls elab mutants formal format xcv-tables xcv-search clean FORCE
 
 all: lint test elab
 
@@ -68,7 +68,7 @@ SLANG_LINT     = timeout $(LINT_TIMEOUT) slang --top $(TOP) -I$(INCLUDE) \
                  -Wextra -Werror -f $(LINT_DIR)/slang.f \
                  --map-keyword-version 1364-2005+$(CURDIR)/rtl/*.v,$(CURDIR)/$(INCLUDE)/*.vh
 
-lint: lint-top lint-chk
+lint: lint-top lint-chk lint-xtab
 
 lint-top:
 	@$(call need_tools,verilator slang)
@@ -85,6 +85,40 @@ lint-chk:
 	$(VERILATOR_LINT) $(LINT_DIR)/rdq.vlt $(LINT_DIR)/rdq_chk.vlt -f $(TOP_LIST) -f $(CHK_LIST) \
 	    2>&1 | tee $(BUILD)/lint/verilator_chk.log
 	$(SLANG_LINT) -f $(TOP_LIST) -f $(CHK_LIST) 2>&1 | tee $(BUILD)/lint/slang_chk.log
+
+# Conversion table
+# The committed ROM must match a fresh run of its generator and its own
+# definition. It is also linted alone, because lint of the top skips it
+# while no module instantiates it.
+lint-xtab:
+	@$(call need_tools,verilator slang)
+	@$(call need_file,$(XCV_TABLE))
+	mkdir -p $(BUILD)/xcv
+	$(PYTHON) $(XCV_GEN) -o $(BUILD)/xcv/rdq_bmul_xtab.v
+	@cmp -s $(BUILD)/xcv/rdq_bmul_xtab.v $(XCV_TABLE) || \
+	    { echo "$(XCV_TABLE) is not the output of $(XCV_GEN)"; exit 1; }
+	$(PYTHON) $(XCV_GEN) --check $(XCV_TABLE)
+	timeout $(LINT_TIMEOUT) verilator -Wall --lint-only +1364-2005ext+v -I$(INCLUDE) \
+	    --top-module rdq_bmul_xtab $(LINT_DIR)/rdq.vlt $(XCV_TABLE)
+	timeout $(LINT_TIMEOUT) slang --top rdq_bmul_xtab -I$(INCLUDE) -Wextra -Werror \
+	    -f $(LINT_DIR)/slang.f --map-keyword-version 1364-2005+$(CURDIR)/$(XCV_TABLE),$(CURDIR)/$(INCLUDE)/*.vh \
+	    $(XCV_TABLE)
+
+# ----------------------------------------------------------------------------
+# Conversion table and worst-case search
+# ----------------------------------------------------------------------------
+# The search does not run in CI. It rewrites its results and the directed
+# case files.
+XCV_GEN         := rtl/gen/rdq_xcv_tables.py
+XCV_TABLE       := rtl/rdq_bmul_xtab.v
+XCV_SEARCH      := rtl/gen/rdq_xcv_search.py
+XCV_SEARCH_JOBS ?= 2
+
+xcv-tables:
+	$(PYTHON) $(XCV_GEN) -o $(XCV_TABLE)
+
+xcv-search:
+	$(PYTHON) $(XCV_SEARCH) --jobs $(XCV_SEARCH_JOBS)
 
 # ----------------------------------------------------------------------------
 # Model tests
