@@ -9,8 +9,8 @@ import cocotb
 from rdq_model import defs
 from rdq_model.seeding import seeded
 
-from xcvbench import (ALL_RM, BINARY, CONVERT_TO, DECIMAL, PAIRS, convert_op, run_conversions,
-                      start, to_format)
+from xcvbench import (ALL_RM, BINARY, CONVERT_TO, DECIMAL, PAIRS, WIDTH, convert_op,
+                      run_conversions, start, to_format)
 from xcvstim import (FREE_DECLETS, binary_largest, binary_near, binary_specials, binary_word,
                      decimal_specials, decimal_word, read_case_table, with_free_declet)
 
@@ -144,21 +144,25 @@ async def test_range_limits(dut):
 # Case tables
 # ----------------------------------------------------------------------------
 async def run_table(dut, file_name):
+    """Every line in every attribute, as given and with its sign inverted,
+    as the table asks."""
     await start(dut)
+    cases = read_case_table(file_name)
     ops = []
-    for opcode, fmt, word, _ in read_case_table(file_name):
-        ops += every_rm(opcode, fmt, [word])
-    dut._log.info("%s: %d cases in every attribute", file_name, len(ops) // len(ALL_RM))
+    for opcode, fmt, word, _ in cases:
+        sign = 1 << (WIDTH[fmt] - 1)
+        ops += every_rm(opcode, fmt, [word, word ^ sign])
+    dut._log.info("%s: %d lines, %d conversions", file_name, len(cases), len(ops))
     await run_conversions(dut, ops, file_name)
 
 
 @cocotb.test()
 async def test_hard_cases(dut):
-    """The hard cases of the case table, each in every attribute."""
+    """Sources closest to a rounding boundary, from the worst-case search."""
     await run_table(dut, "xcv_hard.txt")
 
 
 @cocotb.test()
 async def test_exact_cases(dut):
-    """The exact cases of the case table, each in every attribute."""
+    """Exact and midpoint sources for every power-of-five index."""
     await run_table(dut, "xcv_exact.txt")
