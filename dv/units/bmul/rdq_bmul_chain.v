@@ -28,7 +28,7 @@ module rdq_bmul_chain (
 );
   `include "rdq_defs.vh"
 
-  localparam integer CHAIN_SLOTS = 16;
+  localparam integer CHAIN_SLOTS = 64;
   localparam integer CHAIN_CTL_W = 1 + RDQ_OPC_W + RDQ_FMT_W + RDQ_RM_W;
 
   input wire clk;
@@ -101,8 +101,12 @@ module rdq_bmul_chain (
   wire is_fma = is_opcode == RDQ_OP_FMA;
   wire is_dcvt = (is_opcode == RDQ_OP_CVTSF) | (is_opcode == RDQ_OP_CVTUF) |
       (is_opcode == RDQ_OP_CVTFS) | (is_opcode == RDQ_OP_CVTFU);
-  wire [3:0] is_slot = is_fma ? RDQ_K_FMA[3:0] - 4'd1 :
-      is_dcvt ? RDQ_K_DCVT[3:0] - 4'd1 : RDQ_K_BMUL[3:0] - 4'd1;
+  wire is_cvdb = (is_opcode == RDQ_OP_CVTB64) | (is_opcode == RDQ_OP_CVTB128);
+  wire is_cvbd = (is_opcode == RDQ_OP_CVTD32) | (is_opcode == RDQ_OP_CVTD64) |
+      (is_opcode == RDQ_OP_CVTD128);
+  wire [5:0] is_slot = is_fma ? RDQ_K_FMA[5:0] - 6'd1 :
+      is_dcvt ? RDQ_K_DCVT[5:0] - 6'd1 : is_cvdb ? RDQ_K_CVDB[5:0] - 6'd1 :
+      is_cvbd ? RDQ_K_CVBD[5:0] - 6'd1 : RDQ_K_BMUL[5:0] - 6'd1;
 
   reg [CHAIN_CTL_W-1:0] chain_slot[0:CHAIN_SLOTS-1];
   integer slot;
