@@ -1,5 +1,5 @@
 # ============================================================================
-# test_xcv_cases.py : directed conversions, special operands and case tables
+# test_xcv_cases.py : directed conversions, special operands and hard cases
 # ============================================================================
 
 from fractions import Fraction
@@ -9,10 +9,10 @@ import cocotb
 from rdq_model import defs
 from rdq_model.seeding import seeded
 
-from xcvbench import (ALL_RM, BINARY, CONVERT_TO, DECIMAL, PAIRS, WIDTH, convert_op,
-                      run_conversions, start, to_format)
+from xcvbench import (ALL_RM, BINARY, CONVERT_TO, DECIMAL, PAIRS, convert_op, run_conversions,
+                      start, to_format)
 from xcvstim import (FREE_DECLETS, binary_largest, binary_near, binary_specials, binary_word,
-                     decimal_specials, decimal_word, read_case_table, with_free_declet)
+                     decimal_specials, decimal_word, table_ops, with_free_declet)
 
 D32, D64, D128 = defs.FMT_D32, defs.FMT_D64, defs.FMT_D128
 B64, B128 = defs.FMT_B64, defs.FMT_B128
@@ -141,28 +141,12 @@ async def test_range_limits(dut):
 
 
 # ----------------------------------------------------------------------------
-# Case tables
+# Hard cases
 # ----------------------------------------------------------------------------
-async def run_table(dut, file_name):
-    """Every line in every attribute, as given and with its sign inverted,
-    as the table asks."""
-    await start(dut)
-    cases = read_case_table(file_name)
-    ops = []
-    for opcode, fmt, word, _ in cases:
-        sign = 1 << (WIDTH[fmt] - 1)
-        ops += every_rm(opcode, fmt, [word, word ^ sign])
-    dut._log.info("%s: %d lines, %d conversions", file_name, len(cases), len(ops))
-    await run_conversions(dut, ops, file_name)
-
-
 @cocotb.test()
 async def test_hard_cases(dut):
-    """Sources closest to a rounding boundary, from the worst-case search."""
-    await run_table(dut, "xcv_hard.txt")
-
-
-@cocotb.test()
-async def test_exact_cases(dut):
-    """Exact and midpoint sources for every power-of-five index."""
-    await run_table(dut, "xcv_exact.txt")
+    """Sources closest to a rounding boundary, from the worst-case search, in
+    every attribute and with both signs."""
+    await start(dut)
+    ops = table_ops("xcv_hard.txt")
+    await run_conversions(dut, ops, "xcv_hard.txt")

@@ -10,7 +10,8 @@ from rdq_model import defs
 from rdq_model.decfmt import FINITE, INF, QNAN, SNAN, DecRecord, encode
 from rdq_model.radix import round_to_binary
 
-from xcvbench import BINARY, CONVERT_TO, DECIMAL, DESTINATION, FORMAT_NAMES
+from xcvbench import (ALL_RM, BINARY, CONVERT_TO, DECIMAL, DESTINATION, FORMAT_NAMES, WIDTH,
+                      convert_op)
 
 CASE_DIR = Path(__file__).resolve().parents[2] / "tests" / "cases"
 FORMAT_CODES = {name: code for code, name in FORMAT_NAMES.items()}
@@ -228,3 +229,13 @@ def read_case_table(file_name):
     if not cases:
         raise ValueError(f"{path.name} holds no case")
     return cases
+
+
+def table_ops(file_name):
+    """Every line of a table in every attribute, as given and with its sign
+    inverted, as the tables ask."""
+    ops = []
+    for opcode, fmt, word, _ in read_case_table(file_name):
+        for source in (word, word ^ (1 << (WIDTH[fmt] - 1))):
+            ops += [convert_op(opcode, fmt, rm, source) for rm in ALL_RM]
+    return ops
