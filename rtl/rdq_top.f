@@ -48,6 +48,7 @@ rtl/rdq_bmul_fma.v
 rtl/rdq_bmul_lza.v
 rtl/rdq_bmul_cvt.v
 rtl/rdq_bmul_xd2b.v
+rtl/rdq_bmul_xb2d.v
 rtl/rdq_dmul.v
 rtl/rdq_dmul_mult.v
 rtl/rdq_dmul_sums.v
