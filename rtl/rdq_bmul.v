@@ -1,5 +1,5 @@
 // ============================================================================
-// rdq_bmul.v : binary multiplier, FMA and decimal integer conversions
+// rdq_bmul.v : binary multiplier, FMA and conversions
 // ============================================================================
 module rdq_bmul (
     clk,
@@ -60,6 +60,7 @@ module rdq_bmul (
   localparam integer BMUL_MPL_W = BMUL_STEP * BMUL_ITERS;
   localparam integer BMUL_ACC_W = 115;
   localparam integer BMUL_HIGH_W = 2 * RDQ_BSIG_W - BMUL_MPL_W;
+  localparam integer BMUL_XHIGH_W = 102;
   localparam integer BMUL_LOW_KEEP = BMUL_MPL_W - BMUL_STEP;
   localparam integer BMUL_WIN_LOW = 2 * RDQ_BSIG_W - RDQ_WIN_W;
   localparam integer BMUL_WIDE_W = RDQ_EXP_W + 2;
@@ -168,19 +169,32 @@ module rdq_bmul (
   wire bmul_fma_e1 = bmul_live_e1 & bmul_b128_e1 & (iss_opcode_e1 == RDQ_OP_FMA);
   wire bmul_cvt_e1 = bmul_live_e1 & bmul_dec_e1 & bmul_cvt_op_e1;
 
+  // Conversions between the radixes: binary source to decimal, decimal
+  // source to binary
+  wire bmul_bin_e1 = (iss_format_e1 == RDQ_FMT_B64) | bmul_b128_e1;
+  wire bmul_any_dec_e1 = bmul_dec_e1 | (iss_format_e1 == RDQ_FMT_D32);
+  wire bmul_to_dec_e1 = (iss_opcode_e1 == RDQ_OP_CVTD32) | (iss_opcode_e1 == RDQ_OP_CVTD64) |
+      (iss_opcode_e1 == RDQ_OP_CVTD128);
+  wire bmul_to_bin_e1 = (iss_opcode_e1 == RDQ_OP_CVTB64) | (iss_opcode_e1 == RDQ_OP_CVTB128);
+  wire bmul_xcv_e1 = bmul_live_e1 & ((bmul_to_dec_e1 & bmul_bin_e1) |
+      (bmul_to_bin_e1 & bmul_any_dec_e1));
+
   reg bmul_take_e2;
   reg bmul_fma_take_e2;
   reg bmul_cvt_take_e2;
+  reg bmul_xcv_take_e2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bmul_take_e2     <= 1'b0;
       bmul_fma_take_e2 <= 1'b0;
       bmul_cvt_take_e2 <= 1'b0;
+      bmul_xcv_take_e2 <= 1'b0;
     end else begin
       bmul_take_e2     <= bmul_mul_e1 | bmul_fma_e1 | bmul_cvt_e1;
       bmul_fma_take_e2 <= bmul_fma_e1;
       bmul_cvt_take_e2 <= bmul_cvt_e1;
+      bmul_xcv_take_e2 <= bmul_xcv_e1;
     end
   end
 
@@ -307,6 +321,14 @@ module rdq_bmul (
   reg bmul_spec_sign;
   reg [RDQ_FLAG_W-1:0] bmul_spec_flags;
 
+  // Conversion feed of the array
+  wire bmul_xcv_iter;
+  wire bmul_xcv_clear;
+  wire bmul_xcv_mcand_load;
+  wire [RDQ_BSIG_W-1:0] bmul_xcv_mcand;
+  wire [BMUL_STEP-1:0] bmul_xcv_chunk;
+  wire bmul_xcv_chunk_prev;
+
   // Iteration 0 takes the operands straight from E2
   wire [RDQ_BSIG_W-1:0] bmul_arr_mcand = bmul_take_e2 ? unp0_nsig_e2 : bmul_mcand;
   wire [BMUL_MPL_W-1:0] bmul_arr_mplier = bmul_take_e2 ?
@@ -320,11 +342,14 @@ module rdq_bmul (
   wire [BMUL_STEP-1:0] bmul_arr_low;
   wire bmul_arr_low_cout;
 
-  // Booth recoding of both sources
-  // The start selects between the recoded digits, so the recoders sit in
-  // front of the select and only one gate of it is on the array's path.
+  // Booth recoding of the three sources
+  // The select comes after the recoders, and its three enables are flops
+  // that are never high together, so one AND-OR gate of it is on the
+  // array's path. A conversion feeds the serial multiplier's chunks in
+  // place of the multiplier operand.
   wire [BMUL_STEP:0] bmul_bits_e2 = {unp1_nsig_e2[BMUL_STEP-1:0], 1'b0};
   wire [BMUL_STEP:0] bmul_bits_run = {bmul_mplier[BMUL_STEP-1:0], bmul_mprev};
+  wire [BMUL_STEP:0] bmul_bits_xcv = {bmul_xcv_chunk, bmul_xcv_chunk_prev};
   wire [BMUL_ROWS-1:0] bmul_sel_one;
   wire [BMUL_ROWS-1:0] bmul_sel_two;
   wire [BMUL_ROWS-1:0] bmul_sel_neg;
@@ -343,10 +368,18 @@ module rdq_bmul (
       wire run_two = (run_bits[2] & ~run_bits[1] & ~run_bits[0]) |
           (~run_bits[2] & run_bits[1] & run_bits[0]);
       wire run_neg = run_bits[2] & ~(run_bits[1] & run_bits[0]);
+      wire [2:0] xcv_bits = bmul_bits_xcv[2*row+:3];
+      wire xcv_one = xcv_bits[0] ^ xcv_bits[1];
+      wire xcv_two = (xcv_bits[2] & ~xcv_bits[1] & ~xcv_bits[0]) |
+          (~xcv_bits[2] & xcv_bits[1] & xcv_bits[0]);
+      wire xcv_neg = xcv_bits[2] & ~(xcv_bits[1] & xcv_bits[0]);
 
-      assign bmul_sel_one[row] = bmul_take_e2 ? new_one : run_one;
-      assign bmul_sel_two[row] = bmul_take_e2 ? new_two : run_two;
-      assign bmul_sel_neg[row] = bmul_take_e2 ? new_neg : run_neg;
+      assign bmul_sel_one[row] = (bmul_take_e2 & new_one) | (bmul_busy & run_one) |
+          (bmul_xcv_iter & xcv_one);
+      assign bmul_sel_two[row] = (bmul_take_e2 & new_two) | (bmul_busy & run_two) |
+          (bmul_xcv_iter & xcv_two);
+      assign bmul_sel_neg[row] = (bmul_take_e2 & new_neg) | (bmul_busy & run_neg) |
+          (bmul_xcv_iter & xcv_neg);
     end
   endgenerate
 
@@ -366,7 +399,11 @@ module rdq_bmul (
 
   always @(posedge clk) begin
     if (bmul_take_e2) begin
-      bmul_mcand      <= unp0_nsig_e2;
+      bmul_mcand <= unp0_nsig_e2;
+    end else if (bmul_xcv_mcand_load) begin
+      bmul_mcand <= bmul_xcv_mcand;
+    end
+    if (bmul_take_e2) begin
       bmul_sign       <= bmul_sign_e2;
       bmul_exp        <= bmul_exp_sel_e2;
       bmul_edge       <= bmul_edge_e2;
@@ -378,12 +415,18 @@ module rdq_bmul (
       bmul_spec_flags <= bmul_spec_flags_e2;
     end
     if (bmul_take_e2 | bmul_busy) begin
-      bmul_mplier    <= {{BMUL_STEP{1'b0}}, bmul_arr_mplier[BMUL_MPL_W-1:BMUL_STEP]};
-      bmul_mprev     <= bmul_arr_mplier[BMUL_STEP-1];
+      bmul_mplier <= {{BMUL_STEP{1'b0}}, bmul_arr_mplier[BMUL_MPL_W-1:BMUL_STEP]};
+      bmul_mprev  <= bmul_arr_mplier[BMUL_STEP-1];
+      bmul_low    <= {bmul_arr_low, bmul_low[BMUL_LOW_KEEP-1:BMUL_STEP]};
+    end
+    if (bmul_take_e2 | bmul_busy | bmul_xcv_iter) begin
       bmul_acc_sum   <= bmul_next_sum;
       bmul_acc_carry <= bmul_next_carry;
       bmul_low_carry <= bmul_arr_low_cout;
-      bmul_low       <= {bmul_arr_low, bmul_low[BMUL_LOW_KEEP-1:BMUL_STEP]};
+    end else if (bmul_xcv_clear) begin
+      bmul_acc_sum   <= BMUL_ACC_INIT;
+      bmul_acc_carry <= {BMUL_ACC_W{1'b0}};
+      bmul_low_carry <= 1'b0;
     end
   end
 
@@ -398,8 +441,10 @@ module rdq_bmul (
   // to the product width drops. This add sits behind the array in the last
   // cycle, because the hand-over needs a carry vector of zero for every
   // round position down to a subnormal one.
-  wire [BMUL_HIGH_W-1:0] bmul_high = bmul_next_sum[BMUL_HIGH_W-1:0] +
-      bmul_next_carry[BMUL_HIGH_W-1:0] + {{(BMUL_HIGH_W - 1) {1'b0}}, bmul_arr_low_cout};
+  // The same add resolves the 102 high bits of a conversion product.
+  wire [BMUL_XHIGH_W-1:0] bmul_high_wide = bmul_next_sum[BMUL_XHIGH_W-1:0] +
+      bmul_next_carry[BMUL_XHIGH_W-1:0] + {{(BMUL_XHIGH_W - 1) {1'b0}}, bmul_arr_low_cout};
+  wire [BMUL_HIGH_W-1:0] bmul_high = bmul_high_wide[BMUL_HIGH_W-1:0];
   wire [2*RDQ_BSIG_W-1:0] bmul_product = {bmul_high, bmul_arr_low, bmul_low};
 
   // ---------------------------------------------------------------------------
@@ -515,15 +560,65 @@ module rdq_bmul (
   );
 
   // ===========================================================================
+  // Conversions between the radixes
+  // ===========================================================================
+  wire bmul_xcv_done;
+  wire [RDQ_WIN_W-1:0] bmul_xcv_win;
+  wire bmul_xcv_sticky;
+  wire bmul_xcv_cin;
+  wire bmul_xcv_sign;
+  wire [RDQ_EXP_W-1:0] bmul_xcv_exp;
+  wire [RDQ_EXP_W-1:0] bmul_xcv_pref;
+  wire bmul_xcv_spec;
+  wire [BMUL_CLS_W-1:0] bmul_xcv_spec_class;
+  wire bmul_xcv_spec_sign;
+  wire [RDQ_FLAG_W-1:0] bmul_xcv_spec_flags;
+
+  rdq_bmul_xcv u_xcv (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .iss_flush     (iss_flush),
+      .xcv_take_e2   (bmul_xcv_take_e2),
+      .xcv_opcode_e2 (iss_opcode_e2),
+      .xcv_format_e2 (iss_format_e2),
+      .xcv_sign_e2   (unp0_sign_e2),
+      .xcv_class_e2  (unp0_class_e2),
+      .xcv_coef_e2   (unp0_coef_e2),
+      .xcv_exp_e2    (unp0_exp_e2),
+      .xcv_nsig_e2   (unp0_nsig_e2),
+      .xcv_nexp_e2   (unp0_nexp_e2),
+      .xcv_arr_low   (bmul_arr_low),
+      .xcv_arr_high  (bmul_high_wide),
+      .xcv_iter      (bmul_xcv_iter),
+      .xcv_clear     (bmul_xcv_clear),
+      .xcv_mcand_load(bmul_xcv_mcand_load),
+      .xcv_mcand     (bmul_xcv_mcand),
+      .xcv_chunk     (bmul_xcv_chunk),
+      .xcv_chunk_prev(bmul_xcv_chunk_prev),
+      .xcv_done      (bmul_xcv_done),
+      .xcv_win       (bmul_xcv_win),
+      .xcv_sticky    (bmul_xcv_sticky),
+      .xcv_cin       (bmul_xcv_cin),
+      .xcv_sign      (bmul_xcv_sign),
+      .xcv_exp       (bmul_xcv_exp),
+      .xcv_pref      (bmul_xcv_pref),
+      .xcv_spec      (bmul_xcv_spec),
+      .xcv_spec_class(bmul_xcv_spec_class),
+      .xcv_spec_sign (bmul_xcv_spec_sign),
+      .xcv_spec_flags(bmul_xcv_spec_flags)
+  );
+
+  // ===========================================================================
   // Hand-over to E4
   // ===========================================================================
-  // Operations started 7 cycles apart never finish in one cycle, so the
-  // three sources share the hand-over flops without arbitration.
+  // Operations started 7 cycles apart never finish in one cycle, and a
+  // conversion holds the multiplier until its own hand-over, so the four
+  // sources share the hand-over flops without arbitration.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bmul_valid_e4 <= 1'b0;
     end else begin
-      bmul_valid_e4 <= (bmul_mul_done | bmul_cvt_done | bmul_fma_done) & ~iss_flush;
+      bmul_valid_e4 <= (bmul_mul_done | bmul_cvt_done | bmul_fma_done | bmul_xcv_done) & ~iss_flush;
     end
   end
 
@@ -567,6 +662,19 @@ module rdq_bmul (
       bmul_spec_sign_e4  <= bmul_fma_spec_sign;
       bmul_spec_pay_e4   <= {RDQ_COEF_W{1'b0}};
       bmul_spec_flags_e4 <= bmul_fma_spec_flags;
+    end else if (bmul_xcv_done) begin
+      bmul_sum_e4        <= bmul_xcv_win;
+      bmul_carry_e4      <= {RDQ_WIN_W{1'b0}};
+      bmul_cin_e4        <= bmul_xcv_cin;
+      bmul_sticky_e4     <= bmul_xcv_sticky;
+      bmul_sign_e4       <= bmul_xcv_sign;
+      bmul_exp_e4        <= bmul_xcv_exp;
+      bmul_pref_e4       <= bmul_xcv_pref;
+      bmul_spec_e4       <= bmul_xcv_spec;
+      bmul_spec_class_e4 <= bmul_xcv_spec_class;
+      bmul_spec_sign_e4  <= bmul_xcv_spec_sign;
+      bmul_spec_pay_e4   <= {RDQ_COEF_W{1'b0}};
+      bmul_spec_flags_e4 <= bmul_xcv_spec_flags;
     end
   end
 

@@ -50,6 +50,10 @@ rtl/rdq_bmul_cvt.v
 rtl/rdq_bmul_xtab.v
 rtl/rdq_bmul_xd2b.v
 rtl/rdq_bmul_xb2d.v
+rtl/rdq_bmul_xsm.v
+rtl/rdq_bmul_xcv.v
+rtl/rdq_bmul_xcv_prod.v
+rtl/rdq_bmul_xcv_dec.v
 rtl/rdq_dmul.v
 rtl/rdq_dmul_mult.v
 rtl/rdq_dmul_sums.v
