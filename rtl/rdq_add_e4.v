@@ -157,7 +157,25 @@ module rdq_add_e4 (
     endcase
   end
 
-  wire add_dec_e4 = ~(mul_valid_e4 & add_int_e4) & ((iss_format_e4 == RDQ_FMT_D64) | (iss_format_e4 == RDQ_FMT_D128));
+  // Conversions between the radixes carry their source format, and the
+  // opcode names the result format
+  reg add_to_dec_e4;
+  reg add_to_bin_e4;
+
+  always @* begin
+    case (iss_opcode_e4)
+      RDQ_OP_CVTD32, RDQ_OP_CVTD64, RDQ_OP_CVTD128: add_to_dec_e4 = 1'b1;
+      default: add_to_dec_e4 = 1'b0;
+    endcase
+    case (iss_opcode_e4)
+      RDQ_OP_CVTB64, RDQ_OP_CVTB128: add_to_bin_e4 = 1'b1;
+      default: add_to_bin_e4 = 1'b0;
+    endcase
+  end
+
+  wire add_dec_fmt_e4 = ~add_to_bin_e4 &
+      ((iss_format_e4 == RDQ_FMT_D64) | (iss_format_e4 == RDQ_FMT_D128));
+  wire add_dec_e4 = ~(mul_valid_e4 & add_int_e4) & (add_dec_fmt_e4 | add_to_dec_e4);
   // Narrowing from decimal128 rounds with the decimal64 parameters
   reg add_cvtn_e4;
 
@@ -168,9 +186,12 @@ module rdq_add_e4 (
     endcase
   end
 
-  wire add_d128_e4 = (iss_format_e4 == RDQ_FMT_D128) & ~add_cvtn_e4;
-  wire add_d32_e4 = (iss_format_e4 == RDQ_FMT_D64) & add_cvtn_e4;
-  wire add_b64_e4 = (iss_format_e4 == RDQ_FMT_B128) & add_cvtn_e4;
+  wire add_d128_e4 = ((iss_format_e4 == RDQ_FMT_D128) & ~add_cvtn_e4) |
+      (iss_opcode_e4 == RDQ_OP_CVTD128);
+  wire add_d32_e4 = ((iss_format_e4 == RDQ_FMT_D64) & add_cvtn_e4) |
+      (iss_opcode_e4 == RDQ_OP_CVTD32);
+  wire add_b64_e4 = ((iss_format_e4 == RDQ_FMT_B128) & add_cvtn_e4) |
+      (iss_opcode_e4 == RDQ_OP_CVTB64);
 
   // One-hot edge select, decoded from the control flops ahead of the
   // position arithmetic
@@ -262,8 +283,11 @@ module rdq_add_e4 (
       {{2{mul_exp_e4[RDQ_EXP_W-1]}}, mul_exp_e4};
   wire add_aln_pref_in_e4 = add_aln_pref_s_e4 >= add_aln_exp_s_e4;
   wire add_aln_pref_far_e4 = add_aln_lpref_e4 > 18'sd255;
-  wire add_mul_pref_in_e4 = add_mul_pref_s_e4 >= add_mul_exp_s_e4;
-  wire add_mul_pref_far_e4 = add_mul_lpref_e4 > 18'sd255;
+  // A decimal result from a binary source never rounds at its preferred
+  // exponent. Its pref of 0 only gives an exact zero its exponent, and an
+  // exact non-zero result arrives already stripped to its final exponent.
+  wire add_mul_pref_in_e4 = ~add_to_dec_e4 & (add_mul_pref_s_e4 >= add_mul_exp_s_e4);
+  wire add_mul_pref_far_e4 = ~add_to_dec_e4 & (add_mul_lpref_e4 > 18'sd255);
 
   wire add_aln_sub_lcase_e4 = aln_sub_e4 & ~add_aln_exact_e4;
 

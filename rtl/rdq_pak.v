@@ -42,26 +42,33 @@ module rdq_pak (
   // Result format
   // --------------------------------------------------------------------------
   // Conversions carry their source format down the pipeline, so the result
-  // format is one step wider (CVTW) or narrower (CVTN) than iss_format_e8.
+  // format is one step wider (CVTW) or narrower (CVTN) than iss_format_e8,
+  // or the one that a conversion between the radixes names.
   reg [2:0] pak_format_e8;
 
   always @(*) begin
-    pak_format_e8 = iss_format_e8;
-    if (iss_opcode_e8 == RDQ_OP_CVTW) begin
+    case (iss_opcode_e8)
+      RDQ_OP_CVTW:
       case (iss_format_e8)
         RDQ_FMT_D32: pak_format_e8 = RDQ_FMT_D64;
         RDQ_FMT_D64: pak_format_e8 = RDQ_FMT_D128;
         RDQ_FMT_B64: pak_format_e8 = RDQ_FMT_B128;
         default:     pak_format_e8 = iss_format_e8;
       endcase
-    end else if (iss_opcode_e8 == RDQ_OP_CVTN) begin
+      RDQ_OP_CVTN:
       case (iss_format_e8)
         RDQ_FMT_D64:  pak_format_e8 = RDQ_FMT_D32;
         RDQ_FMT_D128: pak_format_e8 = RDQ_FMT_D64;
         RDQ_FMT_B128: pak_format_e8 = RDQ_FMT_B64;
         default:      pak_format_e8 = iss_format_e8;
       endcase
-    end
+      RDQ_OP_CVTD32: pak_format_e8 = RDQ_FMT_D32;
+      RDQ_OP_CVTD64: pak_format_e8 = RDQ_FMT_D64;
+      RDQ_OP_CVTD128: pak_format_e8 = RDQ_FMT_D128;
+      RDQ_OP_CVTB64: pak_format_e8 = RDQ_FMT_B64;
+      RDQ_OP_CVTB128: pak_format_e8 = RDQ_FMT_B128;
+      default: pak_format_e8 = iss_format_e8;
+    endcase
   end
 
   // --------------------------------------------------------------------------

@@ -192,7 +192,24 @@ module rdq_rnd_e6 (
     endcase
   end
 
-  wire rnd_dec_e6 = ~rnd_int_e6 & ((iss_format_e6 == RDQ_FMT_D64) | (iss_format_e6 == RDQ_FMT_D128));
+  // Conversions between the radixes round to the format of their opcode
+  reg rnd_to_dec_e6;
+  reg rnd_to_bin_e6;
+
+  always @* begin
+    case (iss_opcode_e6)
+      RDQ_OP_CVTD32, RDQ_OP_CVTD64, RDQ_OP_CVTD128: rnd_to_dec_e6 = 1'b1;
+      default: rnd_to_dec_e6 = 1'b0;
+    endcase
+    case (iss_opcode_e6)
+      RDQ_OP_CVTB64, RDQ_OP_CVTB128: rnd_to_bin_e6 = 1'b1;
+      default: rnd_to_bin_e6 = 1'b0;
+    endcase
+  end
+
+  wire rnd_dec_fmt_e6 = ~rnd_to_bin_e6 &
+      ((iss_format_e6 == RDQ_FMT_D64) | (iss_format_e6 == RDQ_FMT_D128));
+  wire rnd_dec_e6 = ~rnd_int_e6 & (rnd_dec_fmt_e6 | rnd_to_dec_e6);
   // Narrowing rounds with the parameters of the narrower format
   reg rnd_cvtn_e6;
 
@@ -203,9 +220,12 @@ module rdq_rnd_e6 (
     endcase
   end
 
-  wire rnd_d128_e6 = (iss_format_e6 == RDQ_FMT_D128) & ~rnd_cvtn_e6;
-  wire rnd_d32_e6 = (iss_format_e6 == RDQ_FMT_D64) & rnd_cvtn_e6;
-  wire rnd_b64_e6 = (iss_format_e6 == RDQ_FMT_B128) & rnd_cvtn_e6;
+  wire rnd_d128_e6 = ((iss_format_e6 == RDQ_FMT_D128) & ~rnd_cvtn_e6) |
+      (iss_opcode_e6 == RDQ_OP_CVTD128);
+  wire rnd_d32_e6 = ((iss_format_e6 == RDQ_FMT_D64) & rnd_cvtn_e6) |
+      (iss_opcode_e6 == RDQ_OP_CVTD32);
+  wire rnd_b64_e6 = ((iss_format_e6 == RDQ_FMT_B128) & rnd_cvtn_e6) |
+      (iss_opcode_e6 == RDQ_OP_CVTB64);
 
   // One-hot result precision for the E7 carry and its power of the radix
   wire [RND_TOPS-1:0] rnd_top_e6;

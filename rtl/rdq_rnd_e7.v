@@ -109,18 +109,29 @@ module rdq_rnd_e7 (
   // Result format
   // ---------------------------------------------------------------------------
   // The datapath uses the format flags registered in E6, which equal a
-  // decode of iss_format_e7 and spare its fanout. The result select is
-  // early enough to decode the port.
+  // decode of the E7 control line and spare its fanout. The result select
+  // is early enough to decode the port.
   reg rnd_int_e7;
+  reg rnd_to_dec_e7;
+  reg rnd_to_bin_e7;
 
   always @* begin
     case (iss_opcode_e7)
       RDQ_OP_CVTFS, RDQ_OP_CVTFU: rnd_int_e7 = 1'b1;
       default: rnd_int_e7 = 1'b0;
     endcase
+    case (iss_opcode_e7)
+      RDQ_OP_CVTD32, RDQ_OP_CVTD64, RDQ_OP_CVTD128: rnd_to_dec_e7 = 1'b1;
+      default: rnd_to_dec_e7 = 1'b0;
+    endcase
+    case (iss_opcode_e7)
+      RDQ_OP_CVTB64, RDQ_OP_CVTB128: rnd_to_bin_e7 = 1'b1;
+      default: rnd_to_bin_e7 = 1'b0;
+    endcase
   end
 
-  wire rnd_out_dec_e7 = ~rnd_int_e7 & ((iss_format_e7 == RDQ_FMT_D64) | (iss_format_e7 == RDQ_FMT_D128));
+  wire rnd_out_dec_e7 = ~rnd_int_e7 & (rnd_to_dec_e7 | (~rnd_to_bin_e7 &
+      ((iss_format_e7 == RDQ_FMT_D64) | (iss_format_e7 == RDQ_FMT_D128))));
 
   // ---------------------------------------------------------------------------
   // Increment

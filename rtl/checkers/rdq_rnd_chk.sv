@@ -54,18 +54,30 @@ module rdq_rnd_chk (
     case (opcode)
       RDQ_OP_ADD, RDQ_OP_SUB, RDQ_OP_MIN, RDQ_OP_MAX, RDQ_OP_QUANT, RDQ_OP_RINT, RDQ_OP_RINTX,
       RDQ_OP_SCALEB, RDQ_OP_LOGB, RDQ_OP_MUL, RDQ_OP_FMA, RDQ_OP_DIV, RDQ_OP_SQRT, RDQ_OP_CVTW,
-      RDQ_OP_CVTN, RDQ_OP_CVTSF, RDQ_OP_CVTUF:
+      RDQ_OP_CVTN, RDQ_OP_CVTSF, RDQ_OP_CVTUF, RDQ_OP_CVTD32, RDQ_OP_CVTD64, RDQ_OP_CVTD128,
+      RDQ_OP_CVTB64, RDQ_OP_CVTB128:
       chk_rounded = 1'b1;
       default: chk_rounded = 1'b0;
     endcase
   endfunction
 
+  // Conversions between the radixes name their result radix in the opcode
+  function automatic logic chk_to_dec(input logic [RDQ_OPC_W-1:0] opcode);
+    chk_to_dec = (opcode == RDQ_OP_CVTD32) || (opcode == RDQ_OP_CVTD64) ||
+        (opcode == RDQ_OP_CVTD128);
+  endfunction
+
+  function automatic logic chk_to_bin(input logic [RDQ_OPC_W-1:0] opcode);
+    chk_to_bin = (opcode == RDQ_OP_CVTB64) || (opcode == RDQ_OP_CVTB128);
+  endfunction
+
   wire chk_int_e6 = (opcode_e6 == RDQ_OP_CVTFS) || (opcode_e6 == RDQ_OP_CVTFU);
-  wire chk_dec_e6 = chk_rounded(opcode_e6) && !chk_int_e6 &&
-      ((format_e6 == RDQ_FMT_D64) || (format_e6 == RDQ_FMT_D128));
+  wire chk_dec_e6 = chk_rounded(opcode_e6) && !chk_int_e6 && (chk_to_dec(opcode_e6) ||
+      (!chk_to_bin(opcode_e6) && ((format_e6 == RDQ_FMT_D64) || (format_e6 == RDQ_FMT_D128))));
 
   wire chk_int_e7 = (opcode_e7 == RDQ_OP_CVTFS) || (opcode_e7 == RDQ_OP_CVTFU);
-  wire chk_bin_e7 = (format_e7 == RDQ_FMT_B64) || (format_e7 == RDQ_FMT_B128);
+  wire chk_bin_e7 = chk_to_bin(opcode_e7) ||
+      (!chk_to_dec(opcode_e7) && ((format_e7 == RDQ_FMT_B64) || (format_e7 == RDQ_FMT_B128)));
   wire chk_fin_e7 = (spec_class_e7 == RDQ_CL_ZERO) || (spec_class_e7 == RDQ_CL_NORM);
   wire chk_live_e7 = valid_e7 && chk_rounded(opcode_e7);
   wire chk_pass_e7 = chk_live_e7 && spec_e7 && chk_fin_e7 && !chk_int_e7;
