@@ -282,6 +282,7 @@ module rdq_iss (
   wire                              dec_dmul;
   wire                              dec_div;
   wire                              dec_engine;
+  wire                              dec_xcv;
   wire [               ISS_K_W-1:0] dec_engine_k;
   wire [              RDQ_RM_W-1:0] dec_rm_resolved;
 
@@ -422,6 +423,7 @@ module rdq_iss (
       .dec_dmul       (dec_dmul),
       .dec_div        (dec_div),
       .dec_engine     (dec_engine),
+      .dec_xcv        (dec_xcv),
       .dec_engine_k   (dec_engine_k),
       .dec_rm_resolved(dec_rm_resolved)
   );
@@ -565,6 +567,7 @@ module rdq_iss (
       .slot_bmul         (dec_bmul),
       .slot_dmul         (dec_dmul),
       .slot_div          (dec_div),
+      .slot_xcv          (dec_xcv),
       .slot_k            (dec_engine_k),
       .slot_opcode       (iq_opcode),
       .slot_format       (iq_format),

@@ -27,6 +27,7 @@ module rdq_iss_dec (
     dec_dmul,
     dec_div,
     dec_engine,
+    dec_xcv,
     dec_engine_k,
     dec_rm_resolved
 );
@@ -45,6 +46,8 @@ module rdq_iss_dec (
   localparam [DEC_FMT_SETS-1:0] DEC_FMTS_B128 = 8'b0001_0000;
   localparam [DEC_FMT_SETS-1:0] DEC_FMTS_WIDEN = 8'b0000_1011;
   localparam [DEC_FMT_SETS-1:0] DEC_FMTS_MEM = 8'b0001_1111;
+  localparam [DEC_FMT_SETS-1:0] DEC_FMTS_BIN_SRC = 8'b0001_1000;
+  localparam [DEC_FMT_SETS-1:0] DEC_FMTS_DEC_SRC = 8'b0000_0111;
 
   // Engine of an operation
   localparam [1:0] DEC_ENG_NONE = 2'd0;
@@ -77,6 +80,7 @@ module rdq_iss_dec (
   output wire dec_dmul;
   output wire dec_div;
   output wire dec_engine;
+  output wire dec_xcv;
   output reg [DEC_K_W-1:0] dec_engine_k;
   output wire [RDQ_RM_W-1:0] dec_rm_resolved;
 
@@ -188,6 +192,18 @@ module rdq_iss_dec (
         dec_tab_arith = 1'b1;
         dec_tab_write = 1'b1;
       end
+      RDQ_OP_CVTD32, RDQ_OP_CVTD64, RDQ_OP_CVTD128: begin
+        dec_formats   = DEC_FMTS_BIN_SRC;
+        dec_tab_arith = 1'b1;
+        dec_tab_write = 1'b1;
+        dec_tab_src0  = 1'b1;
+      end
+      RDQ_OP_CVTB64, RDQ_OP_CVTB128: begin
+        dec_formats   = DEC_FMTS_DEC_SRC;
+        dec_tab_arith = 1'b1;
+        dec_tab_write = 1'b1;
+        dec_tab_src0  = 1'b1;
+      end
       RDQ_OP_MVHL, RDQ_OP_MVHH: begin
         dec_formats     = DEC_FMTS_ANY;
         dec_tab_pass    = 1'b1;
@@ -276,9 +292,13 @@ module rdq_iss_dec (
   // Engine class and E4 offset
   // --------------------------------------------------------------------------
   reg [1:0] dec_engine_sel;
+  reg       dec_xcv_sel;
 
+  // The radix conversions run in the binary multiplier and hold it from IS
+  // to their E4 cycle.
   always @(*) begin
     dec_engine_sel = DEC_ENG_NONE;
+    dec_xcv_sel    = 1'b0;
     dec_engine_k   = RDQ_K_BMUL[DEC_K_W-1:0];
     case (dec_opcode)
       RDQ_OP_MUL: begin
@@ -302,6 +322,16 @@ module rdq_iss_dec (
           dec_engine_sel = DEC_ENG_BMUL;
           dec_engine_k   = RDQ_K_DCVT[DEC_K_W-1:0];
         end
+      end
+      RDQ_OP_CVTD32, RDQ_OP_CVTD64, RDQ_OP_CVTD128: begin
+        dec_engine_sel = DEC_ENG_BMUL;
+        dec_xcv_sel    = 1'b1;
+        dec_engine_k   = RDQ_K_CVBD[DEC_K_W-1:0];
+      end
+      RDQ_OP_CVTB64, RDQ_OP_CVTB128: begin
+        dec_engine_sel = DEC_ENG_BMUL;
+        dec_xcv_sel    = 1'b1;
+        dec_engine_k   = RDQ_K_CVDB[DEC_K_W-1:0];
       end
       RDQ_OP_DIV: begin
         dec_engine_sel = DEC_ENG_DIV;
@@ -327,6 +357,7 @@ module rdq_iss_dec (
   assign dec_dmul   = dec_ok && (dec_engine_sel == DEC_ENG_DMUL);
   assign dec_div    = dec_ok && (dec_engine_sel == DEC_ENG_DIV);
   assign dec_engine = dec_ok && (dec_engine_sel != DEC_ENG_NONE);
+  assign dec_xcv    = dec_ok && dec_xcv_sel;
 
   // --------------------------------------------------------------------------
   // Rounding attribute

@@ -11,6 +11,7 @@ module rdq_iss_slot (
     slot_bmul,
     slot_dmul,
     slot_div,
+    slot_xcv,
     slot_k,
     slot_opcode,
     slot_format,
@@ -57,6 +58,7 @@ module rdq_iss_slot (
   input wire slot_bmul;
   input wire slot_dmul;
   input wire slot_div;
+  input wire slot_xcv;
   input wire [SLOT_K_W-1:0] slot_k;
   input wire [RDQ_OPC_W-1:0] slot_opcode;
   input wire [RDQ_FMT_W-1:0] slot_format;
@@ -193,11 +195,14 @@ module rdq_iss_slot (
   reg [  SLOT_K_W-1:0] slot_bmul_gap_q;
   reg [SLOT_DIV_W-1:0] slot_div_left_q;
 
+  // A radix conversion holds the binary multiplier until its own E4 cycle,
+  // in which the next multiplier operation can issue. The count runs on
+  // through a trap, as the records do.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_bmul_gap_q <= {SLOT_K_W{1'b0}};
     end else if (slot_reserve && slot_bmul) begin
-      slot_bmul_gap_q <= SLOT_BMUL_GAP;
+      slot_bmul_gap_q <= slot_xcv ? slot_k - 1'b1 : SLOT_BMUL_GAP;
     end else if (slot_bmul_gap_q != {SLOT_K_W{1'b0}}) begin
       slot_bmul_gap_q <= slot_bmul_gap_q - 1'b1;
     end
