@@ -36,11 +36,13 @@ bind rdq_iss rdq_iss_chk u_iss_chk (
     .engine_issue(iss_fire_is && dec_engine),
     .engine_k(dec_engine_k),
     .bmul_issue(iss_fire_is && dec_bmul),
+    .xcv_issue(iss_fire_is && dec_xcv),
     .div_issue(iss_fire_is && dec_div),
     .div_finish(iss_div_e8),
     .div_early(div_early),
     .engine_e4(iss_valid_e4 && u_ctl.ctl_engine_q[3]),
     .index_e4(u_ctl.ctl_index_q[3*RDQ_CB_IDX_W+:RDQ_CB_IDX_W]),
+    .opcode_e4(iss_opcode_e4),
     .rq_full(rq_full),
     .rq_fill(iss_div_early_e8),
     .rq_fill_index(div_report),
@@ -70,6 +72,7 @@ bind rdq_iss rdq_iss_chk u_iss_chk (
 bind rdq_iss rdq_iss_eng_chk u_iss_eng_chk (
     .clk             (clk),
     .rst_n           (rst_n),
+    .cb_alloc        (u_cb.cb_alloc),
     .cb_commit       (u_cb.cb_commit),
     .cb_flush        (u_cb.cb_flush),
     .cb_tail         (u_cb.cb_tail),
@@ -88,6 +91,7 @@ bind rdq_iss rdq_iss_eng_chk u_iss_eng_chk (
     .div_early_commit(u_div.div_early_commit),
     .div_finish      (u_div.div_finish),
     .div_early       (u_div.div_early),
+    .xcv_issue       (u_slot.slot_reserve && u_slot.slot_xcv),
     .rf_wen0         (rf_wen0),
     .rf_waddr0       (rf_waddr0),
     .rf_wen1         (rf_wen1),
@@ -117,6 +121,7 @@ bind rdq_top rdq_top_chk u_top_chk (
     .mul_valid_e4 (mul_valid_e4),
     .iss_valid_e4 (iss_valid_e4),
     .iss_engine_e4(iss_valid_e4 && u_iss.u_ctl.ctl_engine_q[3]),
+    .iss_opcode_e4(iss_opcode_e4),
     .engine_valids({bmul_valid_e4, dmul_valid_e4, div_valid_e4})
 );
 

@@ -36,11 +36,13 @@ module rdq_iss_chk (
     engine_issue,
     engine_k,
     bmul_issue,
+    xcv_issue,
     div_issue,
     div_finish,
     div_early,
     engine_e4,
     index_e4,
+    opcode_e4,
     rq_full,
     rq_fill,
     rq_fill_index,
@@ -121,11 +123,13 @@ module rdq_iss_chk (
   input logic engine_issue;
   input logic [CHK_K_W-1:0] engine_k;
   input logic bmul_issue;
+  input logic xcv_issue;
   input logic div_issue;
   input logic div_finish;
   input logic div_early;
   input logic engine_e4;
   input logic [RDQ_CB_IDX_W-1:0] index_e4;
+  input logic [RDQ_OPC_W-1:0] opcode_e4;
 
   // Report placeholders
   input logic rq_full;
@@ -403,6 +407,56 @@ module rdq_iss_chk (
   a_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       !engine_issue || (rdq_iss.u_slot.slot_load & rdq_iss.u_slot.slot_counting) == '0);
+
+  // --------------------------------------------------------------------------
+  // Radix conversions
+  // --------------------------------------------------------------------------
+  // A conversion holds the binary multiplier from IS to its E4 cycle, so at
+  // most one is in flight. The reference keeps it until a trap or E4.
+  logic chk_xcv_seen;
+  logic chk_xcv_live;
+  logic [CHK_CYCLE_W-1:0] chk_xcv_e4;
+  logic [RDQ_CB_IDX_W-1:0] chk_xcv_index;
+
+  wire chk_xcv_op_e4 = opcode_e4 == RDQ_OP_CVTD32 || opcode_e4 == RDQ_OP_CVTD64 ||
+      opcode_e4 == RDQ_OP_CVTD128 || opcode_e4 == RDQ_OP_CVTB64 || opcode_e4 == RDQ_OP_CVTB128;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chk_xcv_seen <= 1'b0;
+      chk_xcv_live <= 1'b0;
+    end else if (xcv_issue) begin
+      chk_xcv_seen  <= 1'b1;
+      chk_xcv_live  <= 1'b1;
+      chk_xcv_e4    <= chk_cycle + CHK_CYCLE_W'(engine_k);
+      chk_xcv_index <= cb_tail;
+    end else if (trap_take || (chk_xcv_live && chk_cycle == chk_xcv_e4)) begin
+      chk_xcv_live <= 1'b0;
+    end
+  end
+
+  // No other multiplier operation issues before the conversion's E4 cycle.
+  a_xcv_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !bmul_issue || !chk_xcv_seen || chk_cycle >= chk_xcv_e4);
+
+  // The conversion takes one binary multiplier record that no longer counts
+  // toward E4, beside a BMUL or FMA record that may still count.
+  a_xcv_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !xcv_issue || (rdq_iss.u_slot.slot_load[1:0] != 2'b00 &&
+      rdq_iss.u_slot.slot_load[1:0] != 2'b11 &&
+      (rdq_iss.u_slot.slot_load & rdq_iss.u_slot.slot_counting) == '0));
+
+  // Its result enters E4 in the reserved cycle unless a trap cancelled it,
+  // and a conversion result enters E4 at no other time.
+  a_xcv_e4 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(chk_xcv_live && chk_cycle == chk_xcv_e4) || (engine_e4 && index_e4 == chk_xcv_index));
+
+  a_xcv_e4_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(engine_e4 && chk_xcv_op_e4) || (chk_xcv_live && chk_cycle == chk_xcv_e4));
 
   // One divide at a time. A new one may issue in the cycle the previous one
   // leaves E8.

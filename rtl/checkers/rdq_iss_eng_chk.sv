@@ -5,6 +5,7 @@
 module rdq_iss_eng_chk (
     clk,
     rst_n,
+    cb_alloc,
     cb_commit,
     cb_flush,
     cb_tail,
@@ -23,6 +24,7 @@ module rdq_iss_eng_chk (
     div_early_commit,
     div_finish,
     div_early,
+    xcv_issue,
     rf_wen0,
     rf_waddr0,
     rf_wen1,
@@ -54,6 +56,7 @@ module rdq_iss_eng_chk (
   input logic rst_n;
 
   // Completion buffer
+  input logic cb_alloc;
   input logic cb_commit;
   input logic cb_flush;
   input logic [RDQ_CB_IDX_W-1:0] cb_tail;
@@ -76,6 +79,9 @@ module rdq_iss_eng_chk (
   input logic div_early_commit;
   input logic div_finish;
   input logic div_early;
+
+  // Radix conversion leaving IS
+  input logic xcv_issue;
 
   // Register write ports
   input logic rf_wen0;
@@ -241,6 +247,31 @@ module rdq_iss_eng_chk (
       assert property (@(posedge clk) disable iff (!rst_n)
           cb_valid[entry] && cb_div[entry] && !cb_done[entry] |->
           chk_live && !chk_early && chk_index == entry);
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Radix conversions
+  // --------------------------------------------------------------------------
+  // A conversion can trap, so it keeps its entry until its result is
+  // written, like every operation other than a divide.
+  logic [RDQ_CB_DEPTH-1:0] chk_xcv_entry;
+
+  always @(posedge clk) begin
+    if (cb_alloc) begin
+      chk_xcv_entry[cb_tail] <= xcv_issue;
+    end
+  end
+
+  a_eng_xcv_no_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(cb_commit && cb_valid[cb_head] && chk_xcv_entry[cb_head] && !cb_done[cb_head]));
+
+  generate
+    for (entry = 0; entry < RDQ_CB_DEPTH; entry++) begin : gen_xcv_entry
+      a_eng_xcv_not_div :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(cb_valid[entry] && chk_xcv_entry[entry] && cb_div[entry]));
     end
   endgenerate
 

@@ -11,6 +11,7 @@ module rdq_top_chk (
     mul_valid_e4,
     iss_valid_e4,
     iss_engine_e4,
+    iss_opcode_e4,
     engine_valids
 );
 
@@ -26,6 +27,7 @@ module rdq_top_chk (
   input logic mul_valid_e4;
   input logic iss_valid_e4;
   input logic iss_engine_e4;
+  input logic [RDQ_OPC_W-1:0] iss_opcode_e4;
   input logic [2:0] engine_valids;
 
   // --------------------------------------------------------------------------
@@ -56,5 +58,14 @@ module rdq_top_chk (
 
   a_e4_control :
   assert property (@(posedge clk) disable iff (!rst_n) !mul_valid_e4 || iss_valid_e4);
+
+  // A radix conversion reaches E4 from the binary multiplier.
+  wire chk_xcv_e4 = iss_opcode_e4 == RDQ_OP_CVTD32 || iss_opcode_e4 == RDQ_OP_CVTD64 ||
+      iss_opcode_e4 == RDQ_OP_CVTD128 || iss_opcode_e4 == RDQ_OP_CVTB64 ||
+      iss_opcode_e4 == RDQ_OP_CVTB128;
+
+  a_e4_xcv_bmul :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(iss_engine_e4 && chk_xcv_e4) || engine_valids == 3'b100);
 
 endmodule
