@@ -2,12 +2,21 @@
 # test_iss_ctl.py : engine hand-back, flush and store data on the control line
 # ============================================================================
 import random
+import sys
+from pathlib import Path
 
-import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge, Timer
+# The radix conversion opcodes are read from the shared include file by the
+# top-level bench package, which the simulator run does not put on the
+# module path.
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "tb"))
 
-from rdq_model import defs
+import cocotb  # noqa: E402
+from cocotb.clock import Clock  # noqa: E402
+from cocotb.triggers import ReadOnly, RisingEdge, Timer  # noqa: E402
+
+from rdq_model import defs  # noqa: E402
+
+from rdq_tb.encodings import OP  # noqa: E402
 
 STAGES = 8
 E4 = 3
@@ -82,36 +91,44 @@ class Line:
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
+# Engine operations of the binary multiplier, with a source format of each
+ENGINE_OPS = ((defs.OP_MUL, defs.FMT_B128), (OP.CVTD32, defs.FMT_B64),
+              (OP.CVTD64, defs.FMT_B128), (OP.CVTD128, defs.FMT_B64),
+              (OP.CVTB64, defs.FMT_D32), (OP.CVTB128, defs.FMT_D128))
+
+
 @cocotb.test()
 async def test_engine_leaves_and_returns(dut):
-    """An engine operation is valid in E1 and E2 only, and its result comes
-    back into E4 from the injection with the injected fields."""
+    """An engine operation, a radix conversion included, is valid in E1 and
+    E2 only, and its result comes back into E4 from the injection with the
+    injected fields."""
     line = Line(dut)
     await line.start()
-    line.issue(defs.OP_MUL, defs.FMT_B128, index=5, engine=True, arith=True, rm=2)
-    trace = []
-    for _ in range(6):
-        await line.step()
-        trace.append(line.valid())
-    assert trace == [0b1, 0b10, 0, 0, 0, 0], f"valid per cycle {trace}"
+    for index, (opcode, fmt) in enumerate(ENGINE_OPS):
+        line.issue(opcode, fmt, index=index, engine=True, arith=True, rm=2)
+        trace = []
+        for _ in range(6):
+            await line.step()
+            trace.append(line.valid())
+        assert trace == [0b1, 0b10, 0, 0, 0, 0], f"op {opcode:#04x}: valid per cycle {trace}"
 
-    line.inject(defs.OP_MUL, defs.FMT_B128, 3, index=5)
-    await line.step()
-    seen = []
-    for stage in range(E4, STAGES):
-        assert line.valid() == 1 << stage, f"valid {line.valid():#b} for E{stage + 1}"
-        assert line.field("ctl_opcode_all", 6, stage) == defs.OP_MUL
-        assert line.field("ctl_format_all", 3, stage) == defs.FMT_B128
-        assert line.field("ctl_rm_all", 3, stage) == 3
-        seen.append(stage)
-        if stage == STAGES - 1:
-            assert int(dut.ctl_index_e8.value) == 5
-            assert int(dut.ctl_arith_e8.value) == 1
-            assert int(dut.ctl_pass_e8.value) == 0
-            assert int(dut.ctl_div_e8.value) == 0
+        line.inject(opcode, fmt, 3, index=index)
         await line.step()
-    assert seen == list(range(E4, STAGES))
-    assert line.valid() == 0
+        seen = []
+        for stage in range(E4, STAGES):
+            assert line.valid() == 1 << stage, f"valid {line.valid():#b} for E{stage + 1}"
+            assert line.field("ctl_opcode_all", 6, stage) == opcode
+            assert line.field("ctl_format_all", 3, stage) == fmt
+            assert line.field("ctl_rm_all", 3, stage) == 3
+            seen.append(stage)
+            if stage == STAGES - 1:
+                assert int(dut.ctl_index_e8.value) == index
+                assert int(dut.ctl_arith_e8.value) == 1
+                assert int(dut.ctl_pass_e8.value) == 0
+                assert int(dut.ctl_div_e8.value) == 0
+            await line.step()
+        assert seen == list(range(E4, STAGES))
+        assert line.valid() == 0
 
 
 @cocotb.test()

@@ -1,5 +1,5 @@
 # ============================================================================
-# test_iss_pass.py : NEG, ABS and CPSGN against the reference model
+# test_iss_pass.py : NEG, ABS, CPSGN and illegal encodings against the model
 # ============================================================================
 import sys
 from pathlib import Path
@@ -109,6 +109,39 @@ async def test_sign_ops_illegal(dut):
             program.append(arith(opcode, FMT.D128, rm, 1, 2, 3, note="illegal attribute"))
     await bench.run(program)
     await bench.finish()
+
+
+# Source formats of the radix conversions in the operation table. Every
+# other format code, and the rounding attributes 5 and 6, make them illegal,
+# so they trap before any result is formed.
+CONVERSION_SOURCES = {
+    OP.CVTD32: (FMT.B64, FMT.B128),
+    OP.CVTD64: (FMT.B64, FMT.B128),
+    OP.CVTD128: (FMT.B64, FMT.B128),
+    OP.CVTB64: (FMT.D32, FMT.D64, FMT.D128),
+    OP.CVTB128: (FMT.D32, FMT.D64, FMT.D128),
+}
+
+
+@cocotb.test()
+async def test_conversion_illegal(dut):
+    """The radix conversions with a format that is not their source format,
+    or with rounding attribute 5 or 6, trap as illegal, write nothing and
+    discard the operation behind them."""
+    bench = await open_bench(dut, "test_conversion_illegal", ack_delay=(0, 3))
+    illegal = []
+    for opcode, sources in CONVERSION_SOURCES.items():
+        for fmt in range(8):
+            if fmt not in sources:
+                illegal.append(Instr(opcode, fmt, RM.RNE, src0=1, dst=3, note="illegal format"))
+        for rm in (5, 6):
+            illegal.append(Instr(opcode, sources[0], rm, src0=1, dst=3,
+                                 note="illegal attribute"))
+    for instr in illegal:
+        await bench.run([instr, arith(OP.NEG, FMT.D128, RM.RNE, 3, 0, 4, note="younger")])
+    await bench.finish()
+    assert bench.scoreboard.traps == len(illegal), \
+        f"{bench.scoreboard.traps} traps for {len(illegal)} illegal conversions"
 
 
 # ----------------------------------------------------------------------------

@@ -1,5 +1,5 @@
 # ============================================================================
-# unit.mk : sign operations through the issue unit's pass path
+# unit.mk : sign operations and illegal conversions through rdq_top
 # ============================================================================
 UNIT_TOP   := rdq_top
 UNIT_SRCS  := -f rtl/rdq_top.f -f rtl/rdq_chk.f
