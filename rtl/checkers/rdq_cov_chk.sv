@@ -42,6 +42,12 @@
     bins b64 = {RDQ_FMT_B64}; bins b128 = {RDQ_FMT_B128};
 `define RDQ_COV_ANY bins code[] = {[0 : 7]};
 `define RDQ_COV_B128 bins b128 = {RDQ_FMT_B128};
+`define RDQ_COV_BIN_SRC \
+    bins b64 = {RDQ_FMT_B64}; bins b128 = {RDQ_FMT_B128}; \
+    bins illegal = {RDQ_FMT_D32, RDQ_FMT_D64, RDQ_FMT_D128, [5 : 7]};
+`define RDQ_COV_DEC_SRC \
+    bins d32 = {RDQ_FMT_D32}; bins d64 = {RDQ_FMT_D64}; bins d128 = {RDQ_FMT_D128}; \
+    bins illegal = {RDQ_FMT_B64, RDQ_FMT_B128, [5 : 7]};
 
 // Rounding outcome of one attribute
 `define RDQ_COV_ROUND(name, hit, mode) \
@@ -139,7 +145,15 @@ module rdq_cov_chk (
     bmul_busy,
     dmul_busy,
     ddiv_busy,
-    bdiv_busy
+    bdiv_busy,
+    is_opcode,
+    is_format,
+    stall_struct,
+    mul_busy,
+    xcv_fire,
+    cb_tail,
+    cb_head,
+    cb_full
 );
 
   `include "rdq_defs.vh"
@@ -265,6 +279,16 @@ module rdq_cov_chk (
   input logic ddiv_busy;
   input logic bdiv_busy;
 
+  // Issue stage and completion buffer
+  input logic [RDQ_OPC_W-1:0] is_opcode;
+  input logic [RDQ_FMT_W-1:0] is_format;
+  input logic stall_struct;
+  input logic mul_busy;
+  input logic xcv_fire;
+  input logic [RDQ_CB_IDX_W-1:0] cb_tail;
+  input logic [RDQ_CB_IDX_W-1:0] cb_head;
+  input logic cb_full;
+
   // ==========================================================================
   // Helpers
   // ==========================================================================
@@ -344,6 +368,11 @@ module rdq_cov_chk (
     `RDQ_COV_FORMATS(st, RDQ_OP_ST, `RDQ_COV_MEM)
     `RDQ_COV_FORMATS(rdcr, RDQ_OP_RDCR, `RDQ_COV_ANY)
     `RDQ_COV_FORMATS(wrcr, RDQ_OP_WRCR, `RDQ_COV_ANY)
+    `RDQ_COV_FORMATS(cvtd32, RDQ_OP_CVTD32, `RDQ_COV_BIN_SRC)
+    `RDQ_COV_FORMATS(cvtd64, RDQ_OP_CVTD64, `RDQ_COV_BIN_SRC)
+    `RDQ_COV_FORMATS(cvtd128, RDQ_OP_CVTD128, `RDQ_COV_BIN_SRC)
+    `RDQ_COV_FORMATS(cvtb64, RDQ_OP_CVTB64, `RDQ_COV_DEC_SRC)
+    `RDQ_COV_FORMATS(cvtb128, RDQ_OP_CVTB128, `RDQ_COV_DEC_SRC)
   endgroup
 
   // ==========================================================================
@@ -1094,6 +1123,59 @@ module rdq_cov_chk (
   endgroup
 
   // ==========================================================================
+  // Radix conversions at issue
+  // ==========================================================================
+  // The binary multiplier classes are told apart at E1, so the last
+  // operation that took the multiplier is known while the next one waits.
+  function automatic logic to_decimal(input logic [RDQ_OPC_W-1:0] opcode);
+    return opcode == RDQ_OP_CVTD32 || opcode == RDQ_OP_CVTD64 || opcode == RDQ_OP_CVTD128;
+  endfunction
+
+  function automatic logic to_binary(input logic [RDQ_OPC_W-1:0] opcode);
+    return opcode == RDQ_OP_CVTB64 || opcode == RDQ_OP_CVTB128;
+  endfunction
+
+  function automatic logic mul_class(input logic [RDQ_OPC_W-1:0] opcode,
+                                     input logic [RDQ_FMT_W-1:0] format);
+    logic integer_cvt;
+    integer_cvt = opcode == RDQ_OP_CVTSF || opcode == RDQ_OP_CVTUF || opcode == RDQ_OP_CVTFS ||
+        opcode == RDQ_OP_CVTFU;
+    return (opcode == RDQ_OP_MUL && format == RDQ_FMT_B128) || opcode == RDQ_OP_FMA ||
+        (integer_cvt && format != RDQ_FMT_B128);
+  endfunction
+
+  logic last_mul_xcv_q;
+  logic [RDQ_CB_DEPTH-1:0] xcv_entry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_mul_xcv_q <= 1'b0;
+    end else if (valid_e1 && (to_decimal(opcode_e1) || to_binary(opcode_e1))) begin
+      last_mul_xcv_q <= 1'b1;
+    end else if (valid_e1 && mul_class(opcode_e1, format_e1)) begin
+      last_mul_xcv_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (obs_is_fire) xcv_entry_q[cb_tail] <= xcv_fire;
+  end
+
+  wire is_xcv = to_decimal(is_opcode) || to_binary(is_opcode);
+  wire mul_wait = rst_n && stall_struct && mul_busy;
+  wire head_xcv = xcv_entry_q[cb_head];
+
+  covergroup cg_xcv @(posedge clk);
+    `RDQ_COV_HIT(cvbd_issued, rst_n && valid_e1 && to_decimal(opcode_e1))
+    `RDQ_COV_HIT(cvdb_issued, rst_n && valid_e1 && to_binary(opcode_e1))
+    `RDQ_COV_HIT(xcv_behind_mul, mul_wait && is_xcv && !last_mul_xcv_q)
+    `RDQ_COV_HIT(mul_behind_xcv, mul_wait && mul_class(is_opcode, is_format) && last_mul_xcv_q)
+    `RDQ_COV_HIT(xcv_behind_xcv, mul_wait && is_xcv && last_mul_xcv_q)
+    `RDQ_COV_HIT(xcv_trap, trap_take && head_xcv)
+    `RDQ_COV_HIT(cb_full_behind_xcv, rst_n && cb_full && head_xcv)
+  endgroup
+
+  // ==========================================================================
   // Reset
   // ==========================================================================
   // rst_n drops between edges, so the state one edge earlier is kept in
@@ -1157,6 +1239,7 @@ module rdq_cov_chk (
   cg_trap u_cg_trap = new;
   cg_early u_cg_early = new;
   cg_reset u_cg_reset = new;
+  cg_xcv u_cg_xcv = new;
 
 endmodule
 
@@ -1170,5 +1253,7 @@ endmodule
 `undef RDQ_COV_MEM
 `undef RDQ_COV_ANY
 `undef RDQ_COV_B128
+`undef RDQ_COV_BIN_SRC
+`undef RDQ_COV_DEC_SRC
 `undef RDQ_COV_ROUND
 `undef RDQ_COV_HIT
