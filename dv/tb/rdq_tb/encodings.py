@@ -88,6 +88,13 @@ def flag_text(flags):
 ARITH_FORMATS = (FMT.D64, FMT.D128, FMT.B128)
 DECIMAL_FORMATS = (FMT.D64, FMT.D128)
 CONVERT_SOURCE_WIDE = (FMT.D32, FMT.D64, FMT.B64)
+BINARY_SOURCES = (FMT.B64, FMT.B128)
+DECIMAL_SOURCES = (FMT.D32, FMT.D64, FMT.D128)
+
+# Radix conversions, opcode and destination format
+TO_DECIMAL = {OP.CVTD32: FMT.D32, OP.CVTD64: FMT.D64, OP.CVTD128: FMT.D128}
+TO_BINARY = {OP.CVTB64: FMT.B64, OP.CVTB128: FMT.B128}
+RADIX_CONVERSIONS = {**TO_DECIMAL, **TO_BINARY}
 
 LEGAL_FORMATS = {
     OP.ADD: ARITH_FORMATS, OP.SUB: ARITH_FORMATS,
@@ -103,6 +110,8 @@ LEGAL_FORMATS = {
     OP.CVTW: CONVERT_SOURCE_WIDE, OP.CVTN: ARITH_FORMATS,
     OP.CVTSF: ARITH_FORMATS, OP.CVTUF: ARITH_FORMATS,
     OP.CVTFS: ARITH_FORMATS, OP.CVTFU: ARITH_FORMATS,
+    OP.CVTD32: BINARY_SOURCES, OP.CVTD64: BINARY_SOURCES, OP.CVTD128: BINARY_SOURCES,
+    OP.CVTB64: DECIMAL_SOURCES, OP.CVTB128: DECIMAL_SOURCES,
     OP.LD: (FMT.D32, FMT.D64, FMT.D128, FMT.B64, FMT.B128),
     OP.ST: (FMT.D32, FMT.D64, FMT.D128, FMT.B64, FMT.B128),
 }
@@ -112,6 +121,7 @@ WRITES_REGISTER = {
     OP.ADD, OP.SUB, OP.MIN, OP.MAX, OP.QUANT, OP.RINT, OP.RINTX, OP.SCALEB,
     OP.LOGB, OP.NEG, OP.ABS, OP.CPSGN, OP.MUL, OP.FMA, OP.DIV, OP.SQRT,
     OP.CVTW, OP.CVTN, OP.CVTSF, OP.CVTUF, OP.MVHL, OP.MVHH, OP.LD,
+    *RADIX_CONVERSIONS,
 }
 
 
@@ -126,6 +136,16 @@ def latency_class(opcode, fmt):
         return "bdiv"
     if opcode in (OP.CVTSF, OP.CVTUF, OP.CVTFS, OP.CVTFU) and fmt != FMT.B128:
         return "dcvt"
+    if opcode in TO_BINARY:
+        return "cvdb"
+    if opcode in TO_DECIMAL:
+        return "cvbd"
     if opcode == OP.LD:
         return "load"
     return "pipe"
+
+
+# Fixed class latencies of the include file, by the labels above
+CLASS_LATENCY = {label: DEFS[f"RDQ_LAT_{label.upper()}"] for label in (
+    "pipe", "bmul", "fma", "dcvt", "dmul16", "dmul34", "ddiv16", "ddiv34", "bdiv",
+    "cvdb", "cvbd")}
