@@ -362,3 +362,249 @@ def binary128_random(rng, exponent, sign=None):
     """Normal binary128 value with a random significand in [2^e, 2^(e+1))."""
     sign = rng.getrandbits(1) if sign is None else sign
     return binary_word(B128, sign, exponent + 16383, rng.getrandbits(B128_FRACTION))
+
+
+# ----------------------------------------------------------------------------
+# Values on a format's grid
+# ----------------------------------------------------------------------------
+LOG10_2 = 0.30102999566398120
+
+
+def floor_log2(value):
+    """floor(log2 value) of a positive rational."""
+    value = Fraction(value)
+    guess = value.numerator.bit_length() - value.denominator.bit_length()
+    return guess if Fraction(2) ** guess <= value else guess - 1
+
+
+def floor_log10(value):
+    """floor(log10 value) of a positive rational."""
+    value = Fraction(value)
+    guess = int(floor_log2(value) * LOG10_2)
+    while Fraction(10) ** guess > value:
+        guess -= 1
+    while Fraction(10) ** (guess + 1) <= value:
+        guess += 1
+    return guess
+
+
+def binary_largest_word(form):
+    return binary_word(form, 0, form.max_biased - 1, (1 << form.fraction) - 1)
+
+
+def binary_bias(form):
+    return (1 << (form.exponent - 1)) - 1
+
+
+def binary_below(form, value, step=0):
+    """Encoding of value truncated toward zero onto the binary grid, moved
+    by step places in magnitude. Saturates at zero and at the largest finite
+    value."""
+    sign = 1 if value < 0 else 0
+    magnitude = abs(Fraction(value))
+    bias = binary_bias(form)
+    largest = binary_largest_word(form)
+    word = 0
+    if magnitude:
+        exponent = max(floor_log2(magnitude), 1 - bias)
+        if exponent > bias:
+            word = largest
+        else:
+            significand = int(magnitude / Fraction(2) ** (exponent - form.fraction))
+            biased = exponent + bias if significand >> form.fraction else 0
+            word = (biased << form.fraction) | (significand & ((1 << form.fraction) - 1))
+    word = min(max(word + step, 0), largest)
+    return (sign << (form.bits - 1)) | word
+
+
+def binary_exact_value(form, word):
+    """Value of a finite binary encoding."""
+    bias = binary_bias(form)
+    sign = word >> (form.bits - 1) & 1
+    biased = word >> form.fraction & form.max_biased
+    fraction = word & ((1 << form.fraction) - 1)
+    if biased == form.max_biased:
+        raise ValueError(f"{word:#x} is not finite")
+    if biased:
+        value = Fraction((1 << form.fraction) | fraction) * Fraction(2) ** (biased - bias - form.fraction)
+    else:
+        value = Fraction(fraction) * Fraction(2) ** (1 - bias - form.fraction)
+    return -value if sign else value
+
+
+def decimal_below(form, value, step=0, digits=None):
+    """Encoding of value truncated toward zero to at most digits digits
+    (the format's precision by default), moved by step units of its last
+    digit. Saturates at zero and at the largest finite value."""
+    sign = 1 if value < 0 else 0
+    magnitude = abs(Fraction(value))
+    digits = form.digits if digits is None else digits
+    coefficient, exponent = 0, 0
+    if magnitude:
+        exponent = max(floor_log10(magnitude) - digits + 1, form.qmin)
+        coefficient = int(magnitude / Fraction(10) ** exponent)
+        if exponent > form.qmax:
+            coefficient, exponent = form.max_coefficient, form.qmax
+    coefficient = max(coefficient + step, 0)
+    if coefficient > form.max_coefficient:
+        coefficient, exponent = coefficient // 10, exponent + 1
+        if exponent > form.qmax:
+            coefficient, exponent = form.max_coefficient, form.qmax
+    return decimal_finite(form, sign, coefficient, exponent)
+
+
+def decimal_exact_value(form, word):
+    """Value of a finite decimal encoding."""
+    sign, coefficient, exponent = decimal_value(form, word)
+    value = coefficient * Fraction(10) ** exponent
+    return -value if sign else value
+
+
+def grid_below(fmt, value, step=0):
+    if fmt in DECIMAL:
+        return decimal_below(DECIMAL[fmt], value, step)
+    return binary_below(BINARY[fmt], value, step)
+
+
+def exact_value(fmt, word):
+    if fmt in DECIMAL:
+        return decimal_exact_value(DECIMAL[fmt], word)
+    return binary_exact_value(BINARY[fmt], word)
+
+
+def next_value(fmt, word):
+    """Value one place above the magnitude of a finite encoding, signed like
+    it. The largest finite value steps to where the next one would lie."""
+    if fmt in DECIMAL:
+        form = DECIMAL[fmt]
+        sign, coefficient, exponent = decimal_value(form, word)
+        value = (coefficient + 1) * Fraction(10) ** exponent
+    else:
+        form = BINARY[fmt]
+        sign = word >> (form.bits - 1) & 1
+        magnitude = word & ((1 << (form.bits - 1)) - 1)
+        if magnitude == binary_largest_word(form):
+            value = Fraction(2) ** (binary_bias(form) + 1)
+        else:
+            value = abs(binary_exact_value(form, magnitude + 1))
+    return -value if sign else value
+
+
+# ----------------------------------------------------------------------------
+# Format ranges
+# ----------------------------------------------------------------------------
+def largest_value(fmt):
+    if fmt in DECIMAL:
+        form = DECIMAL[fmt]
+        return form.max_coefficient * Fraction(10) ** form.qmax
+    return binary_exact_value(BINARY[fmt], binary_largest_word(BINARY[fmt]))
+
+
+def smallest_normal(fmt):
+    if fmt in DECIMAL:
+        form = DECIMAL[fmt]
+        return Fraction(10) ** (form.qmin + form.digits - 1)
+    return Fraction(2) ** (1 - binary_bias(BINARY[fmt]))
+
+
+def smallest_subnormal(fmt):
+    if fmt in DECIMAL:
+        return Fraction(10) ** DECIMAL[fmt].qmin
+    form = BINARY[fmt]
+    return Fraction(2) ** (1 - binary_bias(form) - form.fraction)
+
+
+def binade_range(fmt):
+    """floor(log2) of the smallest subnormal and of the largest value."""
+    return floor_log2(smallest_subnormal(fmt)), floor_log2(largest_value(fmt))
+
+
+def precision_digits(fmt):
+    """Coefficient digits or significand bits."""
+    return DECIMAL[fmt].digits if fmt in DECIMAL else BINARY[fmt].fraction + 1
+
+
+# ----------------------------------------------------------------------------
+# Radix conversion sources
+# ----------------------------------------------------------------------------
+def random_magnitude(rng, low, high):
+    """Positive rational with floor(log2) drawn evenly from low to high."""
+    exponent = rng.randint(low, high)
+    return (Fraction(2) ** exponent) * (1 + Fraction(rng.getrandbits(120), 1 << 120))
+
+
+def short_decimal(rng, form, sign):
+    """Coefficient of a random length at an exponent over the whole range."""
+    length = rng.randint(1, form.digits)
+    coefficient = rng.randint(10 ** (length - 1), 10 ** length - 1)
+    return decimal_finite(form, sign, coefficient, rng.randint(form.qmin, form.qmax))
+
+
+def subnormal_source(rng, fmt, sign, width=None):
+    """Subnormal of the source format with a significand of width bits or
+    digits, a random one by default."""
+    if fmt in DECIMAL:
+        form = DECIMAL[fmt]
+        width = rng.randint(1, form.digits - 1) if width is None else width
+        coefficient = rng.randint(10 ** (width - 1), 10 ** width - 1)
+        return decimal_finite(form, sign, coefficient, form.qmin + rng.randint(0, form.digits - 1 - width))
+    form = BINARY[fmt]
+    width = rng.randint(1, form.fraction) if width is None else width
+    return binary_word(form, sign, 0, (1 << (width - 1)) | rng.getrandbits(width - 1))
+
+
+def boundary_source(rng, source, target, step_range=(-2, 2)):
+    """Source value next to target, at most a few places of the source
+    format away, with target itself when the source holds it."""
+    return grid_below(source, target, rng.randint(*step_range))
+
+
+def tie_target(rng, source, destination, sign):
+    """A rounding boundary of the destination, halfway between two of its
+    values, inside the range both formats share."""
+    low = max(binade_range(source)[0], binade_range(destination)[0])
+    high = min(binade_range(source)[1], binade_range(destination)[1])
+    magnitude = random_magnitude(rng, low, high)
+    below = grid_below(destination, magnitude)
+    lower = abs(exact_value(destination, below))
+    return (lower + abs(next_value(destination, below))) / 2 * (-1 if sign else 1)
+
+
+def edge_target(rng, destination, sign):
+    """A value at one of the destination's range limits: its overflow
+    threshold, its normal and subnormal limits, or half its smallest
+    subnormal."""
+    largest = largest_value(destination)
+    half_place = (next_value(destination, grid_below(destination, largest)) - largest) / 2
+    choices = (largest, largest + half_place, largest + 2 * half_place,
+               smallest_normal(destination), smallest_subnormal(destination),
+               smallest_subnormal(destination) / 2,
+               smallest_subnormal(destination) * rng.randint(2, 1000),
+               smallest_normal(destination) * (1 - Fraction(1, 1 << rng.randint(1, 40))))
+    return rng.choice(choices) * (-1 if sign else 1)
+
+
+def conversion_source(rng, opcode, fmt, destination):
+    """Source of a radix conversion: every class of the source format, the
+    whole exponent range, the destination's range limits, and values next to
+    its rounding boundaries."""
+    kind = rng.choices(("class", "wide", "short", "sub", "edge", "tie", "inside"),
+                       weights=(16, 14, 8, 6, 18, 24, 14))[0]
+    sign = rng.getrandbits(1)
+    if kind == "class":
+        return random_operand(rng, fmt)
+    if kind == "wide":
+        low, high = binade_range(fmt)
+        return grid_below(fmt, random_magnitude(rng, low, high) * (-1 if sign else 1))
+    if kind == "short" and fmt in DECIMAL:
+        return short_decimal(rng, DECIMAL[fmt], sign)
+    if kind == "sub":
+        return subnormal_source(rng, fmt, sign)
+    if kind == "edge":
+        return boundary_source(rng, fmt, edge_target(rng, destination, sign))
+    if kind == "tie":
+        return boundary_source(rng, fmt, tie_target(rng, fmt, destination, sign),
+                               step_range=(-1, 1))
+    low = max(binade_range(fmt)[0], binade_range(destination)[0])
+    high = min(binade_range(fmt)[1], binade_range(destination)[1])
+    return grid_below(fmt, random_magnitude(rng, low, high) * (-1 if sign else 1))
