@@ -6,7 +6,8 @@ from collections import deque
 
 from rdq_model import Op
 
-from .encodings import CAUSE_NAMES, OP, WRITES_REGISTER, flag_text, latency_class
+from .encodings import (CAUSE_NAMES, CLASS_LATENCY, OP, WRITES_REGISTER, flag_text,
+                        latency_class)
 
 LOAD = OP.LD
 ACCESS_BYTES = {0: 4, 1: 8, 2: 16, 3: 8, 4: 16}
@@ -136,6 +137,9 @@ class LatencyMonitor:
         else:
             label = latency_class(instr.opcode, instr.fmt)
             expected = self.model.latency(op)
+            if label in CLASS_LATENCY and expected != CLASS_LATENCY[label]:
+                self.error(f"model latency {expected} for {instr.text()} differs from "
+                           f"class {label} of the include file ({CLASS_LATENCY[label]})")
         self.waiting[op.tag] = (instr, expected, label)
 
     def sample(self, cycle, is_fire, is_tag, wb_fire, wb_tags, stall):
