@@ -2,7 +2,7 @@
 # built.py : operations this build implements
 # ============================================================================
 
-from .encodings import ARITH_FORMATS, DECIMAL_FORMATS, FMT, LEGAL_FORMATS, OP
+from .encodings import ARITH_FORMATS, DECIMAL_FORMATS, FMT, LEGAL_FORMATS, OP, RADIX_CONVERSIONS
 
 # Random streams draw their arithmetic from this table alone. Host moves,
 # RDCR and WRCR are built and every stream draws them on its own. Enable an
@@ -37,13 +37,14 @@ PIPELINE = {opcode: LEGAL_FORMATS[opcode] for opcode in (
     OP.SCALEB, OP.LOGB, OP.CLASS, OP.NEG, OP.ABS, OP.CPSGN, OP.CVTW, OP.CVTN)}
 PIPELINE.update({opcode: (FMT.B128,) for opcode in (
     OP.CVTSF, OP.CVTUF, OP.CVTFS, OP.CVTFU)})
+CONVERTER = {opcode: LEGAL_FORMATS[opcode] for opcode in RADIX_CONVERSIONS}
 
-for table in (MULTIPLIER, DIVIDER, MEMORY, PIPELINE):
+for table in (MULTIPLIER, DIVIDER, MEMORY, PIPELINE, CONVERTER):
     for opcode, formats in table.items():
         BUILT[opcode] = tuple(sorted(set(BUILT.get(opcode, ())) | set(formats)))
 
 ALL = {}
-for table in (BUILT, MULTIPLIER, DIVIDER, MEMORY, PIPELINE):
+for table in (BUILT, MULTIPLIER, DIVIDER, MEMORY, PIPELINE, CONVERTER):
     for opcode, formats in table.items():
         ALL[opcode] = tuple(sorted(set(ALL.get(opcode, ())) | set(formats)))
 

@@ -5,9 +5,9 @@
 from dataclasses import dataclass
 
 from .built import pairs as built_pairs
-from .encodings import (FMT, LEGAL_FORMATS, NREG, OP, OPCODE_NAMES,
-                        FORMAT_NAMES, ROUNDING_NAMES, RM, WRITES_REGISTER, control_value)
-from .operands import random_operand
+from .encodings import (FMT, LEGAL_FORMATS, NREG, OP, OPCODE_NAMES, FORMAT_NAMES,
+                        RADIX_CONVERSIONS, ROUNDING_NAMES, RM, WRITES_REGISTER, control_value)
+from .operands import BINARY, DECIMAL, conversion_source, random_operand
 
 MASK64 = (1 << 64) - 1
 ACCESS_BYTES = {FMT.D32: 4, FMT.D64: 8, FMT.B64: 8, FMT.D128: 16, FMT.B128: 16}
@@ -71,7 +71,7 @@ def store(fmt, src0, address, note=""):
 SOURCES = {OP.FMA: 3, OP.CVTSF: 0, OP.CVTUF: 0, OP.LD: 0}
 SOURCES.update({opcode: 1 for opcode in (
     OP.RINT, OP.RINTX, OP.SCALEB, OP.LOGB, OP.CLASS, OP.NEG, OP.ABS, OP.SQRT,
-    OP.CVTW, OP.CVTN, OP.CVTFS, OP.CVTFU, OP.ST)})
+    OP.CVTW, OP.CVTN, OP.CVTFS, OP.CVTFU, OP.ST, *RADIX_CONVERSIONS)})
 
 
 def source_count(opcode):
@@ -257,15 +257,25 @@ class StreamMix:
     memory_base:   int = 0x1000
     memory_span:   int = 512
     misaligned:    float = 0.02
+    convert:       float = 0.0
+    conversions:   tuple = None
+    fresh_source:  float = 0.75
 
     def __post_init__(self):
+        table = built_pairs()
         if self.pairs is None:
-            table = built_pairs()
             self.pairs = tuple((opcode, fmt) for opcode, fmt in table
-                               if (self.opcodes is None or opcode in self.opcodes)
+                               if opcode not in RADIX_CONVERSIONS
+                               and (self.opcodes is None or opcode in self.opcodes)
                                and (self.formats is None or fmt in self.formats))
+        if self.conversions is None:
+            self.conversions = tuple((opcode, fmt) for opcode, fmt in table
+                                     if opcode in RADIX_CONVERSIONS
+                                     and (self.formats is None or fmt in self.formats))
         if not self.pairs:
             raise ValueError("stream mix selects no built operation")
+        if self.convert and not self.conversions:
+            raise ValueError("stream mix has a conversion share but no built conversion")
         self.opcodes = tuple(sorted({opcode for opcode, _ in self.pairs}))
         self.formats = tuple(sorted({fmt for _, fmt in self.pairs}))
 
@@ -327,7 +337,8 @@ class RandomStream:
             return Instr(opcode, rng.randrange(8), rng.randrange(8), rng.randrange(32),
                          rng.randrange(32), rng.randrange(32), rng.randrange(32),
                          rng.getrandbits(64), note="illegal opcode")
-        opcode, fmt = rng.choice(self.mix.pairs)
+        kinds = self.mix.pairs + (self.mix.conversions if self.mix.convert else ())
+        opcode, fmt = rng.choice(kinds)
         if choice == 1:
             fmt = rng.choice([code for code in range(8) if code not in LEGAL_FORMATS[opcode]])
             return arith(opcode, fmt, 0, self._source(), self._source(),
@@ -359,6 +370,25 @@ class RandomStream:
             return store(fmt, sources[0], self._address(fmt), note="random")
         return Instr(opcode, fmt, rm, sources[0], sources[1], sources[2], dst, 0, "random")
 
+    def conversion(self, rm, dst):
+        """A radix conversion, most often of a source loaded just before it
+        and chosen for the destination's range limits and rounding
+        boundaries. A narrow source sometimes has junk above its bits."""
+        rng = self.rng
+        opcode, fmt = rng.choice(self.mix.conversions)
+        program = []
+        if rng.random() < self.mix.fresh_source:
+            source = rng.randrange(NREG)
+            value = conversion_source(rng, opcode, fmt, RADIX_CONVERSIONS[opcode])
+            bits = (DECIMAL.get(fmt) or BINARY[fmt]).bits
+            if bits < 128 and rng.random() < 0.2:
+                value |= rng.getrandbits(128 - bits) << bits
+            program = move_in(source, value, high_first=rng.random() < 0.5)
+        else:
+            source = self._source()
+        self._remember(dst)
+        return program + [Instr(opcode, fmt, rm, source, 0, 0, dst, 0, "random conversion")]
+
     def next(self):
         rng = self.rng
         mix = self.mix
@@ -382,6 +412,8 @@ class RandomStream:
             return [self._illegal()]
         rm = RM.DYN if rng.random() < mix.dynamic else rng.randint(0, 4)
         dst = rng.randrange(NREG)
+        if mix.convert and rng.random() < mix.convert:
+            return self.conversion(rm, dst)
         opcode, fmt = rng.choice(mix.pairs)
         instr = self.operation(opcode, fmt, rm, dst)
         if opcode in WRITES_REGISTER:
