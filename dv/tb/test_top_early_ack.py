@@ -9,8 +9,8 @@ from rdq_model.seeding import seeded
 from rdq_tb.bench import RANDOM_OPS, open_bench
 from rdq_tb.encodings import FMT, NX, OP, RM, control_value
 from rdq_tb.operands import D64, decimal_finite
-from rdq_tb.program import (Instr, RandomStream, StreamMix, arith, move_in, read_control,
-                            write_control)
+from rdq_tb.program import (CONVERT_SHARE, Instr, RandomStream, StreamMix, arith, move_in,
+                            read_control, write_control)
 
 # Operand registers
 ONE, TINY = 0, 1
@@ -179,7 +179,7 @@ async def test_early_ack_random(dut):
     bench = await open_bench(dut, name, gap=0.1, ready=0.6, ack_delay=(0, 12), ack_mode="mix")
     rng = seeded(name)
     mix = StreamMix(dependent=0.4, reload=0.1, control_write=0.05, trap_enable=0.7,
-                    illegal=0.01)
+                    illegal=0.01, convert=CONVERT_SHARE)
     stream = RandomStream(rng, mix)
     total = max(400, int(RANDOM_OPS * 0.15))
     sent = 0

@@ -9,8 +9,8 @@ from rdq_model.seeding import seeded
 from rdq_tb.bench import RANDOM_OPS, RESET_TO_READY, open_bench
 from rdq_tb.encodings import FMT, NV, OP, RM, control_value
 from rdq_tb.operands import D64, decimal_finite, decimal_nan
-from rdq_tb.program import (ACCESS_BYTES, RandomStream, StreamMix, arith, load, move_in,
-                            read_out, store, write_control)
+from rdq_tb.program import (ACCESS_BYTES, CONVERT_SHARE, RandomStream, StreamMix, arith, load,
+                            move_in, read_out, store, write_control)
 
 BASE = 0x1000
 SPAN = 256
@@ -51,7 +51,7 @@ async def test_mem_random(dut):
     0 to 50 cycles in any order."""
     bench = await memory_bench(dut, "test_mem_random", gap=0.1, ready=0.8)
     mix = StreamMix(pairs=MEMORY_PAIRS * 2 + ARITH_PAIRS, dependent=0.5, reload=0.1,
-                    memory_base=BASE, memory_span=SPAN, misaligned=0.02)
+                    memory_base=BASE, memory_span=SPAN, misaligned=0.02, convert=CONVERT_SHARE)
     bench.push(RandomStream(seeded("test_mem_random"), mix).take(max(300, RANDOM_OPS // 20)))
     await bench.finish()
     assert bench.l1.requests > 0
@@ -65,7 +65,8 @@ async def test_mem_errors(dut):
     rng = seeded("test_mem_errors")
     bench.l1.error_addresses = {BASE + 16 * rng.randrange(SPAN // 16) for _ in range(3)}
     mix = StreamMix(pairs=MEMORY_PAIRS + ARITH_PAIRS, dependent=0.4, reload=0.1,
-                    control_write=0.03, trap_enable=0.4, memory_base=BASE, memory_span=SPAN)
+                    control_write=0.03, trap_enable=0.4, memory_base=BASE, memory_span=SPAN,
+                    convert=CONVERT_SHARE)
     bench.push(RandomStream(rng, mix).take(max(200, RANDOM_OPS // 40)))
     await bench.finish()
 

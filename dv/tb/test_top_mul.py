@@ -362,6 +362,10 @@ MULTIPLY_PAIRS = ((OP.MUL, FMT.D64), (OP.MUL, FMT.D128), (OP.MUL, FMT.B128), (OP
                   (OP.CVTFU, FMT.D128))
 
 
+# Conversions share the binary multiplier, so these streams carry more of them
+MULTIPLIER_CONVERT_SHARE = 0.05
+
+
 async def stream_run(dut, name, mix, count, gap, ready, ack_delay=(0, 8)):
     bench = await open_bench(dut, name, gap=gap, ready=ready, ack_delay=ack_delay)
     stream = RandomStream(seeded(name), mix)
@@ -374,7 +378,8 @@ async def stream_run(dut, name, mix, count, gap, ready, ack_delay=(0, 8)):
 async def test_mul_random(dut):
     """Random multiplies, FMAs and conversions of random operand classes
     with dependency chains, valid gaps and retire backpressure."""
-    mix = StreamMix(pairs=MULTIPLY_PAIRS, dependent=0.5, reload=0.15, dynamic=0.3)
+    mix = StreamMix(pairs=MULTIPLY_PAIRS, dependent=0.5, reload=0.15, dynamic=0.3,
+                    convert=MULTIPLIER_CONVERT_SHARE)
     await stream_run(dut, "test_mul_random", mix, max(200, RANDOM_OPS // 20), gap=0.1, ready=0.7)
 
 
@@ -384,7 +389,8 @@ async def test_mul_mix(dut):
     multiplier results meet pipeline operations and issue stalls."""
     pairs = MULTIPLY_PAIRS + tuple((opcode, fmt) for opcode in (OP.ADD, OP.SUB)
                                    for fmt in ARITH_FORMATS) * 2
-    mix = StreamMix(pairs=pairs, dependent=0.3, reload=0.05, readback=0.02, dynamic=0.2)
+    mix = StreamMix(pairs=pairs, dependent=0.3, reload=0.05, readback=0.02, dynamic=0.2,
+                    convert=MULTIPLIER_CONVERT_SHARE)
     bench = await stream_run(dut, "test_mul_mix", mix, max(300, RANDOM_OPS // 15), gap=0.0,
                              ready=1.0)
     bench.log.info(f"MIX stall_struct={bench.latency.stall_cycles}")

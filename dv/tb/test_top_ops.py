@@ -15,8 +15,8 @@ from rdq_tb.encodings import ARITH_FORMATS, DECIMAL_FORMATS, FMT, NX, OP, RM
 from rdq_tb.operands import (B128, D64, D128, NONCANONICAL_DECLETS, binary128_exact,
                              binary_one, binary_word, decimal_finite, decimal_infinity, decimal_nan, decimal_with_declet,
                              operands)
-from rdq_tb.program import (ATTRIBUTES, Case, RandomStream, StreamMix, case_program,
-                            preloaded_sweep, random_integer)
+from rdq_tb.program import (ATTRIBUTES, CONVERT_SHARE, Case, RandomStream, StreamMix,
+                            case_program, preloaded_sweep, random_integer)
 
 MASK64 = (1 << 64) - 1
 DECIMAL_FORMS = {FMT.D64: D64, FMT.D128: D128}
@@ -216,7 +216,8 @@ async def test_ops_random(dut):
     """Random stream over every remaining pipeline operation and format,
     mixed with adds, with dependency chains and retire backpressure."""
     mix = StreamMix(pairs=pairs(PIPELINE) + ((OP.ADD, FMT.D64), (OP.SUB, FMT.B128)),
-                    dependent=0.5, reload=0.15, control_write=0.02, trap_enable=0.3, dynamic=0.3)
+                    dependent=0.5, reload=0.15, control_write=0.02, trap_enable=0.3, dynamic=0.3,
+                    convert=CONVERT_SHARE)
     bench = await open_bench(dut, "test_ops_random", gap=0.1, ready=0.7, ack_delay=(0, 8))
     bench.push(RandomStream(seeded("test_ops_random"), mix).take(max(300, RANDOM_OPS // 20)))
     await bench.finish()

@@ -10,10 +10,12 @@ from rdq_model.seeding import run_seed, seed_key, seed_origin, seeded
 
 from rdq_tb.agents import read
 from rdq_tb.bench import CLOCK_PERIOD_PS, RANDOM_OPS, RESET_TO_READY, SWEEP_LENGTH, Bench
-from rdq_tb.encodings import DEFS, FMT, NV, NX, OF, OP, RM, CAUSE, control_value
+from rdq_tb.encodings import (DEFS, FMT, LEGAL_FORMATS, NV, NX, OF, OP, RADIX_CONVERSIONS, RM,
+                              CAUSE, control_value)
 from rdq_tb.operands import B128, D64, D128, binary_word, decimal_finite
 from rdq_tb.operands import random_operand
-from rdq_tb.program import Instr, arith, move_in, read_control, read_out, write_control
+from rdq_tb.program import (CONVERT_SHARE, Instr, arith, move_in, read_control, read_out, unary,
+                            write_control)
 
 # ----------------------------------------------------------------------------
 # Figures from the include file
@@ -1022,6 +1024,8 @@ async def test_trap_ack_held_across_reset(dut):
 # Random streams over a small register pool
 # ----------------------------------------------------------------------------
 POOL = (0, 1, 2, 3)
+CONVERSION_PAIRS = tuple((opcode, fmt) for opcode in sorted(RADIX_CONVERSIONS)
+                         for fmt in LEGAL_FORMATS[opcode])
 
 
 class PoolStream:
@@ -1050,6 +1054,9 @@ class PoolStream:
         if draw < 0.345:
             return [illegal()]
         rm = RM.DYN if rng.random() < 0.3 else rng.randint(0, 4)
+        if draw < 0.345 + CONVERT_SHARE:
+            opcode, fmt = rng.choice(CONVERSION_PAIRS)
+            return [unary(opcode, fmt, rm, rng.choice(POOL), reg, note="random conversion")]
         return [arith(rng.choice((OP.ADD, OP.SUB)), rng.choice((FMT.D64, FMT.D128, FMT.B128)), rm,
                       rng.choice(POOL), rng.choice(POOL), reg, note="random")]
 

@@ -9,7 +9,8 @@ from rdq_model.seeding import seeded
 from rdq_tb.bench import CLOCK_PERIOD_PS, RANDOM_OPS, RESET_TO_READY, open_bench
 from rdq_tb.encodings import FMT, OF, OP, RM, control_value
 from rdq_tb.operands import D64, decimal_finite
-from rdq_tb.program import Instr, RandomStream, StreamMix, arith, move_in, write_control
+from rdq_tb.program import (CONVERT_SHARE, Instr, RandomStream, StreamMix, arith, move_in,
+                            write_control)
 
 
 def in_cycle_offset(rng):
@@ -26,7 +27,8 @@ async def test_reset_mid_traffic(dut):
     registers and control register return to 0, and traffic restarts."""
     bench = await open_bench(dut, "test_reset_mid_traffic", gap=0.2, ready=0.6, ack_delay=(0, 8))
     rng = seeded("test_reset_mid_traffic")
-    stream = RandomStream(rng, StreamMix(trap_enable=0.3, control_write=0.03))
+    stream = RandomStream(rng, StreamMix(trap_enable=0.3, control_write=0.03,
+                                         convert=CONVERT_SHARE))
     rounds = max(2, RANDOM_OPS // 1000)
     for _ in range(rounds):
         bench.push(stream.take(rng.randint(60, 200)))

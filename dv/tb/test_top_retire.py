@@ -9,7 +9,7 @@ from rdq_model.seeding import seeded
 from rdq_tb.agents import read
 from rdq_tb.bench import RANDOM_OPS
 from rdq_tb.encodings import NV, OF, RM, control_value
-from rdq_tb.program import RandomStream, StreamMix, write_control
+from rdq_tb.program import CONVERT_SHARE, RandomStream, StreamMix, write_control
 from rdq_tb.retire import (CAPACITY, MEMORY, PATTERNS, RELEASES, REPORT_DEPTH, RESULTS, close,
                            constants, divide, due, head, held_store, mixed, open_retire_bench,
                            overflow, wait_stopped, wait_until)
@@ -26,7 +26,7 @@ async def test_retire_patterns(dut):
     bench = await open_retire_bench(dut, name, gap=0.05)
     rng = seeded(name)
     mix = StreamMix(dependent=0.4, reload=0.1, control_write=0.01, memory_base=MEMORY,
-                    memory_span=256, misaligned=0.0)
+                    memory_span=256, misaligned=0.0, convert=CONVERT_SHARE)
     stream = RandomStream(rng, mix)
     total = max(600, RANDOM_OPS // 10)
     segment = max(100, total // (2 * len(PATTERNS)))
@@ -148,7 +148,7 @@ async def test_retire_across_trap(dut):
 
     # Trap enables in a random stream under every pattern
     mix = StreamMix(dependent=0.4, reload=0.1, control_write=0.04, trap_enable=0.6,
-                    illegal=0.01, memory_base=MEMORY, memory_span=256)
+                    illegal=0.01, memory_base=MEMORY, memory_span=256, convert=CONVERT_SHARE)
     stream = RandomStream(rng, mix)
     total = max(400, RANDOM_OPS // 20)
     sent = 0

@@ -241,6 +241,12 @@ def preloaded_sweep(fmt, named, opcodes=(OP.ADD, OP.SUB), attributes=None,
 # ----------------------------------------------------------------------------
 # Random streams
 # ----------------------------------------------------------------------------
+# Share of radix conversions in the streams that carry them. A conversion
+# holds the binary multiplier for 38 or 42 cycles, so the share is kept low
+# to hold the run time of the streams.
+CONVERT_SHARE = 0.015
+
+
 @dataclass
 class StreamMix:
     opcodes:       tuple = None
