@@ -10,7 +10,7 @@ import cocotb
 from rdq_model import ops
 from rdq_model.seeding import seeded
 
-from rdq_tb.bench import RESET_TO_READY, open_bench
+from rdq_tb.bench import RANDOM_OPS, RESET_TO_READY, open_bench
 from rdq_tb.cases import closest_cases, read_cases, sign_bit
 from rdq_tb.encodings import (CLASS_LATENCY, DEFS, FMT, FORMAT_NAMES, LEGAL_FORMATS, NV, NX, OF,
                               OP, OPCODE_NAMES, RADIX_CONVERSIONS, RM, TO_BINARY, TO_DECIMAL,
@@ -20,8 +20,8 @@ from rdq_tb.operands import (BINARY, D32, D64, D128, DECIMAL, NONCANONICAL_DECLE
                              decimal_infinity, decimal_nan, decimal_with_declet,
                              exact_value, grid_below, largest_value, next_value, operands,
                              smallest_normal, smallest_subnormal, subnormal_source)
-from rdq_tb.program import (ATTRIBUTES, Case, arith, case_program, fma, from_host,
-                            move_in, read_out, unary, write_control)
+from rdq_tb.program import (ATTRIBUTES, Case, RandomStream, StreamMix, arith, case_program, fma,
+                            from_host, move_in, read_out, unary, write_control)
 
 PAIRS = tuple((opcode, fmt) for opcode in sorted(RADIX_CONVERSIONS)
               for fmt in LEGAL_FORMATS[opcode])
@@ -685,3 +685,43 @@ async def test_xcv_illegal_formats(dut):
     assert bench.scoreboard.traps == len(illegal), \
         f"{bench.scoreboard.traps} traps for {len(illegal)} illegal conversions"
     assert not bench.latency.illegal_writes, bench.latency.illegal_writes[:3]
+
+
+# ----------------------------------------------------------------------------
+# Random stream
+# ----------------------------------------------------------------------------
+STREAM_PAIRS = ((OP.MUL, FMT.B128), (OP.FMA, FMT.B128), (OP.CVTSF, FMT.D64), (OP.CVTFU, FMT.D128),
+                (OP.MUL, FMT.D64), (OP.ADD, FMT.D128), (OP.ADD, FMT.B128), (OP.SUB, FMT.D64))
+
+
+@cocotb.test()
+async def test_xcv_random(dut):
+    """Conversions of every pair in a random stream with the operations
+    that share the binary multiplier, a decimal multiply and adds, with
+    dependency chains, trap enables, illegal operations, valid gaps, retire
+    backpressure and resets under traffic."""
+    name = "test_xcv_random"
+    bench = await open_bench(dut, name, gap=0.1, ready=0.7, ack_delay=(0, 10))
+    rng = seeded(name)
+    mix = StreamMix(pairs=STREAM_PAIRS, dependent=0.4, reload=0.1, control_write=0.03,
+                    trap_enable=0.4, illegal=0.01, dynamic=0.3, convert=0.4)
+    stream = RandomStream(rng, mix)
+    total = max(300, RANDOM_OPS // 15)
+    sent = 0
+    resets = 0
+    while sent < total:
+        chunk = stream.take(min(100, total - sent))
+        sent += len(chunk)
+        bench.push(chunk)
+        await bench.wait_cycles(rng.randint(40, 400))
+        if rng.random() < 0.15:
+            bench.issue.queue.clear()
+            await bench.reset(rng.randint(2, 5))
+            resets += 1
+        while len(bench.issue.queue) > 30:
+            await bench.wait_cycles(10)
+    await bench.finish()
+    figures = bench.latency.figures
+    bench.log.info(f"XCV random sent={sent} resets={resets} cvdb={figures.get('cvdb', (0, 0, 0))[2]} "
+                   f"cvbd={figures.get('cvbd', (0, 0, 0))[2]}")
+    assert "cvdb" in figures and "cvbd" in figures, "a conversion class was never measured"
