@@ -13,7 +13,7 @@ from rdq_tb.program import CONVERT_SHARE, RandomStream, StreamMix
 
 
 # Every conversion pair must be drawn in the short every-class stream
-EVERY_CLASS_CONVERT_SHARE = 0.15
+EVERY_CLASS_CONVERT_SHARE = 0.12
 
 
 async def random_run(dut, name, mix, gap, ready, share, ack_delay=(0, 8)):
