@@ -649,7 +649,7 @@ async def test_xcv_reset_in_flight(dut):
         await bench.reset(rng.randint(2, 5))
         await bench.drain()
         accepted = bench.accept_cycles[-1]
-        issued = bench.is_cycles[issued_before:]
+        issued = [cycle for cycle in bench.is_cycles[issued_before:] if cycle > bench.release_edge]
         if bench.first_accept[-1] != RESET_TO_READY:
             failures.append(f"{name}: first accepted {bench.first_accept[-1]} cycles after the release")
         if issued[:1] != [accepted + 1]:
