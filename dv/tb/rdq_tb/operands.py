@@ -2,6 +2,7 @@
 # operands.py : operand encodings of chosen classes
 # ============================================================================
 
+import math
 from dataclasses import dataclass
 from fractions import Fraction
 
@@ -559,11 +560,29 @@ def boundary_source(rng, source, target, step_range=(-2, 2)):
     return grid_below(source, target, rng.randint(*step_range))
 
 
+def exact_tie_binades(source, destination):
+    """Binades in which a midpoint of the destination can be held exactly
+    by the source, or None. A decimal midpoint (c + 1/2) 10^q is dyadic for
+    q >= 0, and a binary midpoint needs few enough digits in decimal."""
+    digits, bits = precision_digits(destination), precision_digits(source)
+    if destination in DECIMAL:
+        low, high = math.ceil((digits - 1) / LOG10_2), bits - 1
+    else:
+        digits, bits = precision_digits(source), precision_digits(destination)
+        low = math.ceil(bits - (digits - (bits + 1) * LOG10_2) / (1 - LOG10_2))
+        high = math.floor(digits / LOG10_2) - 1
+    return (low, high) if low <= high else None
+
+
 def tie_target(rng, source, destination, sign):
     """A rounding boundary of the destination, halfway between two of its
-    values, inside the range both formats share."""
+    values, inside the range both formats share, often in the binades where
+    the source holds it exactly."""
     low = max(binade_range(source)[0], binade_range(destination)[0])
     high = min(binade_range(source)[1], binade_range(destination)[1])
+    window = exact_tie_binades(source, destination)
+    if window is not None and rng.random() < 0.5:
+        low, high = window
     magnitude = random_magnitude(rng, low, high)
     below = grid_below(destination, magnitude)
     lower = abs(exact_value(destination, below))
