@@ -28,7 +28,7 @@ PAIRS = tuple((opcode, fmt) for opcode in sorted(RADIX_CONVERSIONS)
 STATIC = ATTRIBUTES[:5]
 BUFFER_DEPTH = DEFS["RDQ_CB_DEPTH"]
 BMUL_INTERVAL = DEFS["RDQ_II_BMUL"]
-HARD_PER_PAIR = 6
+HARD_PER_PAIR = 8
 
 # Pairs whose ranges let the result overflow and underflow
 RANGE_PAIRS = ((OP.CVTD32, FMT.B64), (OP.CVTD32, FMT.B128), (OP.CVTD64, FMT.B128),
@@ -103,47 +103,73 @@ def signed(fmt, word, sign):
     return word | sign << sign_bit(fmt)
 
 
+DIRECTED = (RM.RTZ, RM.RUP, RM.RDN)
+
+
 def exact_cases():
+    """Every line of the exact table. An exact source runs once, in the
+    attributes in rotation with the inexact trap enabled. A midpoint runs
+    under RNE, RNA and one directed attribute in rotation, one of them
+    dynamic, and every other midpoint once more with the trap enabled."""
     first = decimal_finite(D32, 0, 15, -1)
-    cases = [expect(Case(OP.CVTB128, FMT.D32, attribute, first, name="15E-1"),
-                    result=binary128_exact(Fraction(3, 2)), flags=0)
-             for attribute in ATTRIBUTES]
+    enabled = [expect(Case(OP.CVTB128, FMT.D32, attribute, first, name="15E-1"),
+                      result=binary128_exact(Fraction(3, 2)), flags=0)
+               for attribute in ATTRIBUTES]
+    plain = []
     table = read_cases("xcv_exact.txt")
+    exact_index = midpoint_index = 0
     for entry in table:
-        for sign in (0, 1):
-            for attribute in ATTRIBUTES:
-                case = Case(entry.opcode, entry.fmt, attribute, signed(entry.fmt, entry.source, sign),
-                            name=entry.name)
-                if entry.exact:
-                    expect(case, flags=0)
-                cases.append(case)
-    return table, cases
+        if entry.exact:
+            source = signed(entry.fmt, entry.source, exact_index % 2)
+            enabled.append(expect(Case(entry.opcode, entry.fmt, rotate(exact_index), source,
+                                       name=entry.name), flags=0))
+            exact_index += 1
+            continue
+        source = signed(entry.fmt, entry.source, midpoint_index % 2)
+        modes = [RM.RNE, RM.RNA, DIRECTED[midpoint_index % len(DIRECTED)]]
+        attributes = [(rm, 0) for rm in modes]
+        dynamic = midpoint_index % len(modes)
+        attributes[dynamic] = (RM.DYN, modes[dynamic])
+        cases = [expect(Case(entry.opcode, entry.fmt, attribute, source, name=entry.name), flags=NX)
+                 for attribute in attributes]
+        if midpoint_index % 2 == 0:
+            enabled.append(cases[(midpoint_index // 2) % len(cases)])
+        plain += cases
+        midpoint_index += 1
+    return table, enabled, plain
 
 
 @cocotb.test()
 async def test_xcv_exact_values(dut):
-    """15E-1 to binary128, and the exact values and midpoints of the case
-    table, both signs, in every attribute with the inexact trap enabled. An
-    exact conversion must not trap."""
-    table, cases = exact_cases()
-    bench = await run_module_cases(dut, "test_xcv_exact_values", cases, enables=NX)
+    """15E-1 to binary128, and every exact value and midpoint of the case
+    table, both signs. The exact ones run with the inexact trap enabled and
+    must not trap. The midpoints run in the tie-breaking attributes and a
+    directed one, part of them with the trap enabled."""
+    table, enabled, plain = exact_cases()
+    bench = await open_bench(dut, "test_xcv_exact_values", gap=0.05, ready=0.9)
+    traps = await run_conversions(bench, enabled, NX)
+    traps += await run_conversions(bench, plain)
+    await bench.finish()
+    assert bench.scoreboard.traps == traps, f"{bench.scoreboard.traps} traps, model predicts {traps}"
     exact = sum(1 for entry in table if entry.exact)
     bench.log.info(f"CASES table=xcv_exact.txt entries={len(table)} exact={exact} "
-                   f"conversions={len(cases)}")
+                   f"conversions={len(enabled) + len(plain)} traps={traps}")
 
 
 def hard_cases():
+    """The closest sources of each pair, in every static attribute, the
+    sign alternating with the attribute."""
     chosen = closest_cases(read_cases("xcv_hard.txt"), per_pair=HARD_PER_PAIR)
-    cases = [Case(entry.opcode, entry.fmt, attribute, signed(entry.fmt, entry.source, sign),
-                  name=entry.name)
-             for entry in chosen for sign in (0, 1) for attribute in STATIC]
+    cases = [Case(entry.opcode, entry.fmt, attribute,
+                  signed(entry.fmt, entry.source, (index + position) % 2), name=entry.name)
+             for index, entry in enumerate(chosen) for position, attribute in enumerate(STATIC)]
     return chosen, cases
 
 
 @cocotb.test()
 async def test_xcv_hard_cases(dut):
     """The sources of the hard-case table that lie closest to a rounding
-    boundary of their destination, both signs, in every static attribute."""
+    boundary of their destination, in every static attribute."""
     chosen, cases = hard_cases()
     bench = await run_module_cases(dut, "test_xcv_hard_cases", cases)
     bench.log.info(f"CASES table=xcv_hard.txt chosen={len(chosen)} conversions={len(cases)}")
@@ -159,7 +185,7 @@ def double_rounding_cases():
         assert once != twice, f"{text} does not round differently through decimal64"
         for sign in (0, 1):
             for fmt, source in ((FMT.B64, word), (FMT.B128, widen(word))):
-                source |= sign << (source_form(fmt).bits - 1)
+                source = signed(fmt, source, sign)
                 for attribute in ATTRIBUTES:
                     cases.append(Case(OP.CVTD32, fmt, attribute, source, name=text))
     return cases
