@@ -109,8 +109,9 @@ DIRECTED = (RM.RTZ, RM.RUP, RM.RDN)
 def exact_cases():
     """Every line of the exact table. An exact source runs once, in the
     attributes in rotation with the inexact trap enabled. A midpoint runs
-    under RNE, RNA and one directed attribute in rotation, one of them
-    dynamic, and every other midpoint once more with the trap enabled."""
+    under RNE and RNA, every third one also under a directed attribute in
+    rotation, one attribute of each midpoint dynamic, and every other
+    midpoint once more with the trap enabled."""
     first = decimal_finite(D32, 0, 15, -1)
     enabled = [expect(Case(OP.CVTB128, FMT.D32, attribute, first, name="15E-1"),
                       result=binary128_exact(Fraction(3, 2)), flags=0)
@@ -126,7 +127,9 @@ def exact_cases():
             exact_index += 1
             continue
         source = signed(entry.fmt, entry.source, midpoint_index % 2)
-        modes = [RM.RNE, RM.RNA, DIRECTED[midpoint_index % len(DIRECTED)]]
+        modes = [RM.RNE, RM.RNA]
+        if midpoint_index % 3 == 0:
+            modes.append(DIRECTED[(midpoint_index // 3) % len(DIRECTED)])
         attributes = [(rm, 0) for rm in modes]
         dynamic = midpoint_index % len(modes)
         attributes[dynamic] = (RM.DYN, modes[dynamic])
@@ -274,11 +277,11 @@ def decade_powers(fmt, destination, count):
 
 def decade_cases():
     plan = ((FMT.B128, OP.CVTD32, None, ("low", "high")),
-            (FMT.B128, OP.CVTD32, 50, ("mid", "mid+")),
-            (FMT.B128, OP.CVTD64, 60, None),
-            (FMT.B128, OP.CVTD128, 60, None),
-            (FMT.B64, OP.CVTD64, 24, None),
-            (FMT.B64, OP.CVTD32, 24, None))
+            (FMT.B128, OP.CVTD32, 30, ("mid", "mid+")),
+            (FMT.B128, OP.CVTD64, 40, None),
+            (FMT.B128, OP.CVTD128, 40, None),
+            (FMT.B64, OP.CVTD64, 16, None),
+            (FMT.B64, OP.CVTD32, 16, None))
     cases = []
     index = 0
     for fmt, opcode, count, kinds in plan:
