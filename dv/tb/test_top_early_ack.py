@@ -170,11 +170,14 @@ async def test_early_ack_next_cycle(dut):
 # ----------------------------------------------------------------------------
 # Random streams
 # ----------------------------------------------------------------------------
+ACK_MODES = ("report", "early", "mix", "early")
+
+
 @cocotb.test()
 async def test_early_ack_random(dut):
-    """Random stream with trap enables and illegal operations, in segments
-    that acknowledge after the report, early or in a random mix, with
-    retire stops that keep trap reports waiting."""
+    """Random stream with trap enables, illegal operations and conversions,
+    in segments that acknowledge after the report, early or in a random mix,
+    with retire stops that keep trap reports waiting."""
     name = "test_early_ack_random"
     bench = await open_bench(dut, name, gap=0.1, ready=0.6, ack_delay=(0, 12), ack_mode="mix")
     rng = seeded(name)
@@ -184,8 +187,13 @@ async def test_early_ack_random(dut):
     total = max(400, int(RANDOM_OPS * 0.15))
     sent = 0
     modes = []
+    # The modes take turns from a random start, early in every other
+    # segment, so that a short run has enough early acknowledges whatever
+    # the stream draws.
+    turn = rng.randrange(len(ACK_MODES))
     while sent < total:
-        bench.trap.mode = rng.choice(("report", "early", "mix"))
+        bench.trap.mode = ACK_MODES[turn % len(ACK_MODES)]
+        turn += 1
         bench.trap.early_delay = rng.choice(((0, 0), (0, 3), (2, 12)))
         bench.trap.delay = rng.choice(((0, 0), (0, 6), (4, 20)))
         bench.issue.gap = rng.choice((0.0, 0.0, 0.1, 0.3))
