@@ -568,7 +568,6 @@ module rdq_bmul (
   wire bmul_xcv_cin;
   wire bmul_xcv_sign;
   wire [RDQ_EXP_W-1:0] bmul_xcv_exp;
-  wire [RDQ_EXP_W-1:0] bmul_xcv_pref;
   wire bmul_xcv_spec;
   wire [BMUL_CLS_W-1:0] bmul_xcv_spec_class;
   wire bmul_xcv_spec_sign;
@@ -601,7 +600,6 @@ module rdq_bmul (
       .xcv_cin       (bmul_xcv_cin),
       .xcv_sign      (bmul_xcv_sign),
       .xcv_exp       (bmul_xcv_exp),
-      .xcv_pref      (bmul_xcv_pref),
       .xcv_spec      (bmul_xcv_spec),
       .xcv_spec_class(bmul_xcv_spec_class),
       .xcv_spec_sign (bmul_xcv_spec_sign),
@@ -669,7 +667,7 @@ module rdq_bmul (
       bmul_sticky_e4     <= bmul_xcv_sticky;
       bmul_sign_e4       <= bmul_xcv_sign;
       bmul_exp_e4        <= bmul_xcv_exp;
-      bmul_pref_e4       <= bmul_xcv_pref;
+      bmul_pref_e4       <= {RDQ_EXP_W{1'b0}};
       bmul_spec_e4       <= bmul_xcv_spec;
       bmul_spec_class_e4 <= bmul_xcv_spec_class;
       bmul_spec_sign_e4  <= bmul_xcv_spec_sign;

@@ -28,7 +28,6 @@ module rdq_bmul_xcv (
     xcv_cin,
     xcv_sign,
     xcv_exp,
-    xcv_pref,
     xcv_spec,
     xcv_spec_class,
     xcv_spec_sign,
@@ -47,7 +46,6 @@ module rdq_bmul_xcv (
   localparam integer XCV_WIDE_W = 18;
   localparam integer XCV_POS_W = 8;
   localparam integer XCV_FINE_W = 3;
-  localparam integer XCV_TZ_W = 6;
   localparam integer XCV_LZ_W = 7;
   localparam integer XCV_B64_SIG_W = 53;
   localparam integer XCV_B64_PAD = RDQ_BSIG_W - XCV_B64_SIG_W;
@@ -56,19 +54,19 @@ module rdq_bmul_xcv (
   // Schedule, in cycles after E2
   // ---------------------------------------------------------------------------
   // Both directions read the table in cycle 1. Binary to decimal steps the
-  // serial multiplier at once and ends with the conversion to BCD. Decimal
-  // to binary converts the coefficient first, so its multiplier steps wait
-  // for the normalize. Each schedule ends in cycle k - 3, the cycle before
-  // the operation's E4 slot.
+  // serial multiplier at once and ends with the conversion to BCD and the
+  // strip of an exact result. Decimal to binary converts the coefficient
+  // first, so its multiplier steps wait for the normalize. Each schedule
+  // ends in cycle k - 3, the cycle before the operation's E4 slot.
   localparam integer XCV_C_TAB = 1;
   localparam integer XCV_C_SH = 2;
   localparam integer XCV_BD_STEP0 = 2;
   localparam integer XCV_BD_ITER0 = XCV_BD_STEP0 + 1;
   localparam integer XCV_BD_LAST = XCV_BD_ITER0 + RDQ_XCV_ITERS - 1;
   localparam integer XCV_BD_ALIGN = XCV_BD_LAST + 1;
-  localparam integer XCV_BD_INC = XCV_BD_ALIGN + 1;
-  localparam integer XCV_BD_B2D = XCV_BD_INC + 1;
-  localparam integer XCV_BD_DONE = XCV_BD_B2D + RDQ_XCV_B2D_STEPS;
+  localparam integer XCV_BD_B2D = XCV_BD_ALIGN + 1;
+  localparam integer XCV_BD_STRIP = XCV_BD_B2D + RDQ_XCV_B2D_STEPS;
+  localparam integer XCV_BD_DONE = XCV_BD_STRIP + 1;
   localparam integer XCV_DB_NORM = RDQ_XCV_D2B_STEPS;
   localparam integer XCV_DB_STEP0 = XCV_DB_NORM + 1;
   localparam integer XCV_DB_ITER0 = XCV_DB_STEP0 + 1;
@@ -83,7 +81,7 @@ module rdq_bmul_xcv (
   localparam [XCV_CNT_W-1:0] XCV_N_BD_ITER0 = XCV_BD_ITER0[XCV_CNT_W-1:0];
   localparam [XCV_CNT_W-1:0] XCV_N_BD_LAST = XCV_BD_LAST[XCV_CNT_W-1:0];
   localparam [XCV_CNT_W-1:0] XCV_N_BD_ALIGN = XCV_BD_ALIGN[XCV_CNT_W-1:0];
-  localparam [XCV_CNT_W-1:0] XCV_N_BD_INC = XCV_BD_INC[XCV_CNT_W-1:0];
+  localparam [XCV_CNT_W-1:0] XCV_N_BD_STRIP = XCV_BD_STRIP[XCV_CNT_W-1:0];
   localparam [XCV_CNT_W-1:0] XCV_N_BD_B2D = XCV_BD_B2D[XCV_CNT_W-1:0];
   localparam [XCV_CNT_W-1:0] XCV_N_BD_DONE = XCV_BD_DONE[XCV_CNT_W-1:0];
   localparam [XCV_CNT_W-1:0] XCV_N_DB_NORM = XCV_DB_NORM[XCV_CNT_W-1:0];
@@ -101,17 +99,44 @@ module rdq_bmul_xcv (
   localparam integer XCV_DPROD_W = 42;
   localparam integer XCV_DSHIFT = 26;
   localparam signed [XCV_DPROD_W-1:0] XCV_LOG2 = 42'sd20201781;
-  localparam signed [XCV_DPROD_W-1:0] XCV_B128_LOG2 = 42'sd20201781 * RDQ_B128_BIAS;
-  localparam signed [XCV_DPROD_W-1:0] XCV_B64_LOG2 = 42'sd20201781 * RDQ_B64_BIAS;
 
-  localparam [RDQ_EXP_W-1:0] XCV_D128_BIAS = RDQ_D128_BIAS[RDQ_EXP_W-1:0];
-  localparam [RDQ_EXP_W-1:0] XCV_D64_BIAS = RDQ_D64_BIAS[RDQ_EXP_W-1:0];
-  localparam [RDQ_EXP_W-1:0] XCV_D32_BIAS = RDQ_D32_BIAS[RDQ_EXP_W-1:0];
-  localparam [RDQ_EXP_W-1:0] XCV_P34 = RDQ_DIG34[RDQ_EXP_W-1:0];
-  localparam [RDQ_EXP_W-1:0] XCV_P16 = RDQ_DIG16[RDQ_EXP_W-1:0];
-  localparam [RDQ_EXP_W-1:0] XCV_P7 = RDQ_DIG7[RDQ_EXP_W-1:0];
-  localparam integer XCV_ROW0_VALUE = -RDQ_XCV_AMIN;
-  localparam [RDQ_XCV_ROW_W-1:0] XCV_ROW0 = XCV_ROW0_VALUE[RDQ_XCV_ROW_W-1:0];
+  // The index works on j + 6208 = j + 97 x 64, which is never negative, so
+  // its row and power are plain bit fields. For a binary source
+  // j + 6208 = P - d + 6208 = floor((c - nexp x 20201781) / 2^26) with
+  // c = bias x 20201781 + (P + 6209) x 2^26 - 1, one multiply-add.
+  localparam integer XCV_JOFF_VALUE = -RDQ_XCV_AMIN * RDQ_XCV_BSTEP;
+  localparam integer XCV_J_W = 14;
+  localparam [RDQ_EXP_W-1:0] XCV_JOFF = XCV_JOFF_VALUE[RDQ_EXP_W-1:0];
+  localparam integer XCV_PJ34_VALUE = RDQ_DIG34 + 1 + XCV_JOFF_VALUE;
+  localparam integer XCV_PJ16_VALUE = RDQ_DIG16 + 1 + XCV_JOFF_VALUE;
+  localparam integer XCV_PJ7_VALUE = RDQ_DIG7 + 1 + XCV_JOFF_VALUE;
+  localparam signed [XCV_DPROD_W-1:0] XCV_PJ34 = {
+    {(XCV_DPROD_W - 32) {1'b0}}, XCV_PJ34_VALUE[31:0]
+  };
+  localparam signed [XCV_DPROD_W-1:0] XCV_PJ16 = {
+    {(XCV_DPROD_W - 32) {1'b0}}, XCV_PJ16_VALUE[31:0]
+  };
+  localparam signed [XCV_DPROD_W-1:0] XCV_PJ7 = {{(XCV_DPROD_W - 32) {1'b0}}, XCV_PJ7_VALUE[31:0]};
+  localparam signed [XCV_DPROD_W-1:0] XCV_BIAS128 = {
+    {(XCV_DPROD_W - 32) {1'b0}}, RDQ_B128_BIAS[31:0]
+  };
+  localparam signed [XCV_DPROD_W-1:0] XCV_BIAS64 = {
+    {(XCV_DPROD_W - 32) {1'b0}}, RDQ_B64_BIAS[31:0]
+  };
+  localparam signed [XCV_DPROD_W-1:0] XCV_C128_34 = XCV_LOG2 * XCV_BIAS128 + (XCV_PJ34 << XCV_DSHIFT) - 1;
+  localparam signed [XCV_DPROD_W-1:0] XCV_C128_16 = XCV_LOG2 * XCV_BIAS128 + (XCV_PJ16 << XCV_DSHIFT) - 1;
+  localparam signed [XCV_DPROD_W-1:0] XCV_C128_7 = XCV_LOG2 * XCV_BIAS128 + (XCV_PJ7 << XCV_DSHIFT) - 1;
+  localparam signed [XCV_DPROD_W-1:0] XCV_C64_34 = XCV_LOG2 * XCV_BIAS64 + (XCV_PJ34 << XCV_DSHIFT) - 1;
+  localparam signed [XCV_DPROD_W-1:0] XCV_C64_16 = XCV_LOG2 * XCV_BIAS64 + (XCV_PJ16 << XCV_DSHIFT) - 1;
+  localparam signed [XCV_DPROD_W-1:0] XCV_C64_7 = XCV_LOG2 * XCV_BIAS64 + (XCV_PJ7 << XCV_DSHIFT) - 1;
+
+  // For a decimal source j + 6208 = q + 6208 = biased exponent - bias + 6208
+  localparam integer XCV_Q128_VALUE = XCV_JOFF_VALUE - RDQ_D128_BIAS;
+  localparam integer XCV_Q64_VALUE = XCV_JOFF_VALUE - RDQ_D64_BIAS;
+  localparam integer XCV_Q32_VALUE = XCV_JOFF_VALUE - RDQ_D32_BIAS;
+  localparam [RDQ_EXP_W-1:0] XCV_Q128 = XCV_Q128_VALUE[RDQ_EXP_W-1:0];
+  localparam [RDQ_EXP_W-1:0] XCV_Q64 = XCV_Q64_VALUE[RDQ_EXP_W-1:0];
+  localparam [RDQ_EXP_W-1:0] XCV_Q32 = XCV_Q32_VALUE[RDQ_EXP_W-1:0];
 
   // Binary to decimal: y = T x 2^-sh with sh = 112 - e2 + k - fexp + pshift
   // and e2 = nexp - bias.
@@ -189,7 +214,6 @@ module rdq_bmul_xcv (
   output reg xcv_cin;
   output wire xcv_sign;
   output reg [RDQ_EXP_W-1:0] xcv_exp;
-  output reg [RDQ_EXP_W-1:0] xcv_pref;
   output wire xcv_spec;
   output wire [XCV_CLS_W-1:0] xcv_spec_class;
   output wire xcv_spec_sign;
@@ -209,39 +233,37 @@ module rdq_bmul_xcv (
   wire xcv_src_b64_e2 = xcv_format_e2 == RDQ_FMT_B64;
 
   // ---------------------------------------------------------------------------
-  // Binary source: d = floor(e2 log10 2), k = d - P, j = P - d
+  // Table index: j = 64a + b, row a + 97
   // ---------------------------------------------------------------------------
-  // e2 = nexp - bias. The bias enters the product as a constant, so the
-  // multiply does not wait for a subtraction.
+  // Binary source: d = floor(e2 log10 2) with e2 = nexp - bias, k = d - P
+  // and j = -k. Decimal source: j = q.
   wire signed [XCV_DPROD_W-1:0] xcv_nexp_wide_e2 = {
     {(XCV_DPROD_W - RDQ_EXP_W) {xcv_nexp_e2[RDQ_EXP_W-1]}}, xcv_nexp_e2
   };
-  wire signed [XCV_DPROD_W-1:0] xcv_bias_log2_e2 = xcv_src_b64_e2 ? XCV_B64_LOG2 : XCV_B128_LOG2;
-  // Only the bits of d are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [XCV_DPROD_W-1:0] xcv_dprod_e2 = xcv_nexp_wide_e2 * XCV_LOG2 - xcv_bias_log2_e2;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [RDQ_EXP_W-1:0] xcv_d_e2 = xcv_dprod_e2[XCV_DSHIFT+:RDQ_EXP_W];
-  wire [RDQ_EXP_W-1:0] xcv_p_e2 = xcv_d32_e2 ? XCV_P7 : xcv_d64_e2 ? XCV_P16 : XCV_P34;
-  wire [RDQ_EXP_W-1:0] xcv_k_e2 = xcv_d_e2 - xcv_p_e2;
-  wire [RDQ_EXP_W-1:0] xcv_jb_e2 = xcv_p_e2 - xcv_d_e2;
+  reg signed [XCV_DPROD_W-1:0] xcv_jconst_e2;
 
-  // ---------------------------------------------------------------------------
-  // Decimal source: j = q
-  // ---------------------------------------------------------------------------
-  wire [RDQ_EXP_W-1:0] xcv_dbias_e2 = (xcv_format_e2 == RDQ_FMT_D32) ? XCV_D32_BIAS :
-      (xcv_format_e2 == RDQ_FMT_D64) ? XCV_D64_BIAS : XCV_D128_BIAS;
-  wire [RDQ_EXP_W-1:0] xcv_q_e2 = xcv_exp_e2 - xcv_dbias_e2;
+  always @(*) begin
+    if (xcv_src_b64_e2) begin
+      xcv_jconst_e2 = xcv_d32_e2 ? XCV_C64_7 : xcv_d64_e2 ? XCV_C64_16 : XCV_C64_34;
+    end else begin
+      xcv_jconst_e2 = xcv_d32_e2 ? XCV_C128_7 : xcv_d64_e2 ? XCV_C128_16 : XCV_C128_34;
+    end
+  end
 
-  // ---------------------------------------------------------------------------
-  // Table index: j = 64a + b, row a + 97
-  // ---------------------------------------------------------------------------
-  // j lies in -6176 to 6111, so its top two bits only repeat the sign
+  // Only the bits of j + 6208 are read
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [RDQ_EXP_W-1:0] xcv_j_e2 = xcv_dec_e2 ? xcv_jb_e2 : xcv_q_e2;
+  wire signed [XCV_DPROD_W-1:0] xcv_jprod_e2 = xcv_jconst_e2 - xcv_nexp_wide_e2 * XCV_LOG2;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [RDQ_XCV_ROW_W-1:0] xcv_row_e2 = xcv_j_e2[RDQ_XCV_POW_W+:RDQ_XCV_ROW_W] + XCV_ROW0;
-  wire [RDQ_XCV_POW_W-1:0] xcv_pow_e2 = xcv_j_e2[RDQ_XCV_POW_W-1:0];
+  wire [XCV_J_W-1:0] xcv_jbin_e2 = xcv_jprod_e2[XCV_DSHIFT+:XCV_J_W];
+
+  wire [RDQ_EXP_W-1:0] xcv_qoff_e2 = (xcv_format_e2 == RDQ_FMT_D32) ? XCV_Q32 :
+      (xcv_format_e2 == RDQ_FMT_D64) ? XCV_Q64 : XCV_Q128;
+  // The biased exponent stays below 2^14, so its top bits are zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RDQ_EXP_W-1:0] xcv_jdec_e2 = xcv_exp_e2 + xcv_qoff_e2;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [XCV_J_W-1:0] xcv_j_e2 = xcv_dec_e2 ? xcv_jbin_e2 : xcv_jdec_e2[XCV_J_W-1:0];
 
   // ---------------------------------------------------------------------------
   // Operand classes
@@ -266,7 +288,7 @@ module rdq_bmul_xcv (
   reg xcv_mload;
   reg xcv_clamp_load;
   reg xcv_align;
-  reg xcv_inc;
+  reg xcv_strip;
   reg xcv_b2d_start;
   reg xcv_b2d_step;
   reg xcv_win_load;
@@ -288,7 +310,7 @@ module rdq_bmul_xcv (
   reg xcv_mload_next;
   reg xcv_clamp_load_next;
   reg xcv_align_next;
-  reg xcv_inc_next;
+  reg xcv_strip_next;
   reg xcv_b2d_start_next;
   reg xcv_b2d_step_next;
   reg xcv_win_load_next;
@@ -306,7 +328,7 @@ module rdq_bmul_xcv (
     xcv_mload_next      = 1'b0;
     xcv_clamp_load_next = 1'b0;
     xcv_align_next      = 1'b0;
-    xcv_inc_next        = 1'b0;
+    xcv_strip_next      = 1'b0;
     xcv_b2d_start_next  = 1'b0;
     xcv_b2d_step_next   = 1'b0;
     xcv_win_load_next   = 1'b0;
@@ -317,9 +339,9 @@ module rdq_bmul_xcv (
       xcv_iter_next = (xcv_count_next >= XCV_N_BD_ITER0) & (xcv_count_next <= XCV_N_BD_LAST);
       xcv_last_next = xcv_count_next == XCV_N_BD_LAST;
       xcv_align_next = xcv_count_next == XCV_N_BD_ALIGN;
-      xcv_inc_next = xcv_count_next == XCV_N_BD_INC;
+      xcv_strip_next = xcv_count_next == XCV_N_BD_STRIP;
       xcv_b2d_start_next = xcv_count_next == XCV_N_BD_B2D;
-      xcv_b2d_step_next = (xcv_count_next > XCV_N_BD_B2D) & (xcv_count_next < XCV_N_BD_DONE);
+      xcv_b2d_step_next = (xcv_count_next > XCV_N_BD_B2D) & (xcv_count_next < XCV_N_BD_STRIP);
       xcv_done_next = xcv_count_next == XCV_N_BD_DONE;
     end else begin
       xcv_d2b_step_next = (xcv_count_next >= XCV_N_ONE) & (xcv_count_next < XCV_N_DB_NORM);
@@ -351,7 +373,7 @@ module rdq_bmul_xcv (
       xcv_mload      <= 1'b0;
       xcv_clamp_load <= 1'b0;
       xcv_align      <= 1'b0;
-      xcv_inc        <= 1'b0;
+      xcv_strip      <= 1'b0;
       xcv_b2d_start  <= 1'b0;
       xcv_b2d_step   <= 1'b0;
       xcv_win_load   <= 1'b0;
@@ -371,7 +393,7 @@ module rdq_bmul_xcv (
       xcv_mload      <= xcv_run_next & xcv_mload_next;
       xcv_clamp_load <= xcv_run_next & xcv_clamp_load_next;
       xcv_align      <= xcv_run_next & xcv_align_next;
-      xcv_inc        <= xcv_run_next & xcv_inc_next;
+      xcv_strip      <= xcv_run_next & xcv_strip_next;
       xcv_b2d_start  <= xcv_run_next & xcv_b2d_start_next;
       xcv_b2d_step   <= xcv_run_next & xcv_b2d_step_next;
       xcv_win_load   <= xcv_run_next & xcv_win_load_next;
@@ -382,12 +404,9 @@ module rdq_bmul_xcv (
   // ===========================================================================
   // Operation state
   // ===========================================================================
-  reg [RDQ_XCV_ROW_W-1:0] xcv_row;
-  reg [RDQ_XCV_POW_W-1:0] xcv_pow;
+  reg [XCV_J_W-1:0] xcv_j;
   reg [RDQ_EXP_W-1:0] xcv_nexp;
   reg xcv_src_b64;
-  reg [RDQ_EXP_W-1:0] xcv_k;
-  reg [RDQ_EXP_W-1:0] xcv_q;
   reg xcv_d32;
   reg xcv_d64;
   reg xcv_b64;
@@ -399,22 +418,24 @@ module rdq_bmul_xcv (
 
   always @(posedge clk) begin
     if (xcv_take_e2) begin
-      xcv_row  <= xcv_row_e2;
-      xcv_pow  <= xcv_pow_e2;
+      xcv_j       <= xcv_j_e2;
       xcv_nexp    <= xcv_nexp_e2;
       xcv_src_b64 <= xcv_src_b64_e2;
-      xcv_k    <= xcv_k_e2;
-      xcv_q    <= xcv_q_e2;
-      xcv_d32  <= xcv_d32_e2;
-      xcv_d64  <= xcv_d64_e2;
-      xcv_b64  <= xcv_b64_e2;
-      xcv_zero <= xcv_zero_e2;
-      xcv_inf  <= xcv_inf_e2;
-      xcv_nan  <= xcv_nan_e2;
-      xcv_snan <= xcv_snan_e2;
-      xcv_neg  <= xcv_sign_e2;
+      xcv_d32     <= xcv_d32_e2;
+      xcv_d64     <= xcv_d64_e2;
+      xcv_b64     <= xcv_b64_e2;
+      xcv_zero    <= xcv_zero_e2;
+      xcv_inf     <= xcv_inf_e2;
+      xcv_nan     <= xcv_nan_e2;
+      xcv_snan    <= xcv_snan_e2;
+      xcv_neg     <= xcv_sign_e2;
     end
   end
+
+  // k = -j for a binary source, q = j for a decimal one
+  wire [RDQ_EXP_W-1:0] xcv_j_ext = {{(RDQ_EXP_W - XCV_J_W) {1'b0}}, xcv_j};
+  wire [RDQ_EXP_W-1:0] xcv_k = XCV_JOFF - xcv_j_ext;
+  wire [RDQ_EXP_W-1:0] xcv_q = xcv_j_ext - XCV_JOFF;
 
   // ===========================================================================
   // Table and serial multiplier
@@ -425,8 +446,8 @@ module rdq_bmul_xcv (
   wire [RDQ_XCV_PSH_W-1:0] xcv_tab_p_shift;
 
   rdq_bmul_xtab u_xtab (
-      .xtab_row    (xcv_row),
-      .xtab_pow    (xcv_pow),
+      .xtab_row    (xcv_j[RDQ_XCV_POW_W+:RDQ_XCV_ROW_W]),
+      .xtab_pow    (xcv_j[RDQ_XCV_POW_W-1:0]),
       .xtab_f      (xcv_tab_f),
       .xtab_f_exp  (xcv_tab_f_exp),
       .xtab_p      (xcv_tab_p),
@@ -601,21 +622,22 @@ module rdq_bmul_xcv (
   );
 
   wire [RDQ_WIN_W-1:0] xcv_dec_win;
+  wire [RDQ_EXP_W-1:0] xcv_dexp;
   wire xcv_long;
-  wire [XCV_TZ_W-1:0] xcv_tz;
 
   rdq_bmul_xcv_dec u_dec (
       .clk          (clk),
-      .dec_inc      (xcv_inc),
-      .dec_y        (xcv_y),
-      .dec_ones     (xcv_ones),
       .dec_b2d_start(xcv_b2d_start),
       .dec_b2d_step (xcv_b2d_step),
+      .dec_y        (xcv_y),
+      .dec_strip    (xcv_strip),
+      .dec_exact    (xcv_zeros | xcv_ones),
+      .dec_k        (xcv_k),
       .dec_d32      (xcv_d32),
       .dec_d64      (xcv_d64),
       .dec_win      (xcv_dec_win),
-      .dec_long     (xcv_long),
-      .dec_tz       (xcv_tz)
+      .dec_exp      (xcv_dexp),
+      .dec_long     (xcv_long)
   );
 
   // ===========================================================================
@@ -627,12 +649,6 @@ module rdq_bmul_xcv (
   // ---------------------------------------------------------------------------
   // Decimal destination
   // ---------------------------------------------------------------------------
-  // An exact result keeps the exponent closest to 0. E + tz is k + tz of
-  // the integer in both placements, and the pipeline rounds at that digit
-  // when it lies above its own round position.
-  wire [RDQ_EXP_W-1:0] xcv_dexp = xcv_long ? xcv_k : xcv_k_less;
-  wire [RDQ_EXP_W-1:0] xcv_tz_exp = xcv_k + {{(RDQ_EXP_W - XCV_TZ_W) {1'b0}}, xcv_tz};
-  wire [RDQ_EXP_W-1:0] xcv_lowest = xcv_tz_exp[RDQ_EXP_W-1] ? xcv_tz_exp : {RDQ_EXP_W{1'b0}};
   wire xcv_tiny = xcv_long ? xcv_tiny_long : xcv_tiny_short;
   wire [RDQ_EXP_W-1:0] xcv_tiny_exp = xcv_tiny_lim;
 
@@ -664,26 +680,24 @@ module rdq_bmul_xcv (
   // ---------------------------------------------------------------------------
   // Hand-over
   // ---------------------------------------------------------------------------
-  // Zeros go as an exact zero window with exponent 0. Infinities and NaNs
-  // go as special results over an empty window.
+  // Zeros go as an exact zero window with exponent 0, which the preferred
+  // exponent of 0 keeps. Infinities and NaNs go as special results over an
+  // empty window.
   always @(*) begin
     xcv_win    = {RDQ_WIN_W{1'b0}};
     xcv_sticky = 1'b0;
     xcv_cin    = 1'b0;
     xcv_exp    = {RDQ_EXP_W{1'b0}};
-    xcv_pref   = {RDQ_EXP_W{1'b0}};
     if (!xcv_finite) begin
       xcv_win = {RDQ_WIN_W{1'b0}};
     end else if (xcv_dec) begin
       if (xcv_tiny) begin
         xcv_sticky = 1'b1;
         xcv_exp    = xcv_tiny_exp;
-        xcv_pref   = xcv_tiny_exp;
       end else begin
         xcv_win    = xcv_dec_win;
         xcv_sticky = ~xcv_exact;
         xcv_exp    = xcv_dexp;
-        xcv_pref   = xcv_exact ? xcv_lowest : xcv_dexp;
       end
     end else if (xcv_huge) begin
       xcv_win    = xcv_huge_win;

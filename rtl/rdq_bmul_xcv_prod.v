@@ -39,7 +39,8 @@ module rdq_bmul_xcv_prod (
   // Run test field: up to bit 491, the highest midpoint or fraction bit
   localparam integer PROD_RUN_W = 230;
 
-  // Integer of y: lowest bit at 397, 457 or 487 plus fine, 118 bits
+  // Integer of y: lowest bit at 397, 457 or 487 plus fine, 118 bits, one
+  // more after a run of ones
   localparam integer PROD_FINE_MAX = 5;
   localparam integer PROD_SLICE_W = RDQ_XCV_INT_W + PROD_FINE_MAX;
   localparam integer PROD_Y34 = 135;
@@ -150,6 +151,12 @@ module rdq_bmul_xcv_prod (
   wire [PROD_SLICE_W-1:0] prod_shifted = prod_slice >> prod_fine;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A run of ones below the integer means the fraction is exactly one. The
+  // increment is formed beside the run test, which only picks. The sum
+  // stays below 2 x 10^(P+1).
+  wire [RDQ_XCV_INT_W-1:0] prod_int = prod_shifted[RDQ_XCV_INT_W-1:0];
+  wire [RDQ_XCV_INT_W-1:0] prod_int_up = prod_int + {{(RDQ_XCV_INT_W - 1) {1'b0}}, 1'b1};
+
   // ===========================================================================
   // Binary windows
   // ===========================================================================
@@ -163,7 +170,7 @@ module rdq_bmul_xcv_prod (
   // ===========================================================================
   always @(posedge clk) begin
     if (prod_align) begin
-      prod_y     <= prod_shifted[RDQ_XCV_INT_W-1:0];
+      prod_y     <= prod_run_ones ? prod_int_up : prod_int;
       prod_zeros <= prod_run_zeros;
       prod_ones  <= prod_run_ones;
     end else if (prod_win_load) begin
