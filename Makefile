@@ -107,8 +107,8 @@ lint-xtab:
 # ----------------------------------------------------------------------------
 # Conversion table and worst-case search
 # ----------------------------------------------------------------------------
-# The search does not run in CI. It rewrites its results and the directed
-# case files.
+# The search does not run in CI. It takes about six minutes on two processes
+# and rewrites its results and the directed case files.
 XCV_GEN         := rtl/gen/rdq_xcv_tables.py
 XCV_TABLE       := rtl/rdq_bmul_xtab.v
 XCV_SEARCH      := rtl/gen/rdq_xcv_search.py

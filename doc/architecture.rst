@@ -882,3 +882,170 @@ A store's report is pushed into the report queue at commit as a placeholder
 and completed by ``rf_st_accept``, so a reported store has reached the L1.
 A load whose request is out when a trap is taken keeps its tag until its
 response arrives, and that response writes nothing.
+
+11  Radix conversion precision
+==============================
+
+A conversion between the radixes multiplies the normalized source integer by
+a power of five in ``rdq_bmul`` and tests the product bits below the
+destination's round position. The power of five is rounded down, so a source
+that lies on a rounding boundary leaves a run of zeros or ones in those bits.
+A table of W = 256 bits is wide enough that no other source leaves such a run.
+
+11.1  Power-of-five table
+-------------------------
+
+5^j is taken as 5^(64a) x 5^b with j = 64a + b, a from -97 to 95 and b from 0
+to 63. F(a) is 5^(64a) scaled to W bits and rounded toward zero, so that
+5^(64a) = (F + delta) x 2^e with 0 <= delta < 1. Rows a = 0 and a = 1 are exact.
+5^b is exact, because 5^63 < 2^147. ``rdq_bmul_xtab`` is a combinational ROM
+with the ports below. It is written by ``rtl/gen/rdq_xcv_tables.py``
+(``make xcv-tables``), and ``make lint`` fails when the committed file
+differs from a new run or from the definition of F and 5^b.
+
+==================  =====  ====  ===========================================
+Port                Dir    Bits  Meaning
+==================  =====  ====  ===========================================
+``xtab_row``        in     8     a + 97, rows above 192 return zero
+``xtab_pow``        in     6     b
+``xtab_f``          out    256   F(a), bit 255 set
+``xtab_f_exp``      out    16    e, signed
+``xtab_p``          out    147   5^b shifted left until bit 146 is set
+``xtab_p_shift``    out    8     the shift, 5^b = ``xtab_p`` x 2^-shift
+==================  =====  ====  ===========================================
+
+11.2  Product error
+-------------------
+
+The source integer N has bit 112 set, F bit 255 and the aligned 5^b bit 146.
+S = F x 5^b therefore has 402 or 403 bits and enters the multiplier whole in
+23 iterations of 18 bits, and N x S lies in [2^513, 2^516). The multiplier
+resolves the low product bits as they leave the accumulator (section 7), so F
+is the only source of error. The
+exact scaled source is P = N x (F + delta) x 5^b and the product is
+P' = N x S, which gives
+
+* 0 <= P - P' = N x delta x 5^b < 2^113 x 2^147 = 2^260,
+* (P - P') / P = delta / (F + delta) < 2^-255 = 2^-(W-1).
+
+The exact-run test reads P' from the bit below the round position down to the
+test floor, W - 8 = 248 bits below the leading one of P' at bit L (513, 514
+or 515). The 265 to 267 bits below the floor are ignored, and the whole error
+lies at least 5 bits below the floor. The grid of a conversion is the set of
+its rounding boundaries. For a binary destination these are its values and
+midpoints at the normal precision, the multiples of 2^(E-p) in the binade
+[2^E, 2^(E+1)). Subnormal round positions are a subset of them. For a decimal
+destination the grid is the integers of y = x / 10^k, where
+k = floor(e2 log10 2) - P and e2 is the exponent of the source's leading bit.
+The bound B of a pair is the smallest non-zero distance of any of its sources
+to the grid, relative to the source.
+
+* A source on the grid gives P' = P - d with 0 <= d < 2^(L-253). The tested
+  bits are then all ones, or all zeros when d = 0 (rows a = 0 and a = 1).
+* A source off the grid is at least B x P away from it, so P' is at least
+  P x (B - 2^-(W-1)) away. For B >= 2^-(W-9) this exceeds 2^(L-248), so the
+  tested bits hold no run. P' also lies between the same two grid points as
+  P, and its guard bits are correct with sticky 1.
+
+The table is therefore wide enough when every pair has B >= 2^-(W-9), which
+is 2^-247 for W = 256 and leaves 8 bits of margin over the product error. The
+argument needs the product to be exact down to the test floor. Product bits
+dropped without their carry would add to the error and must stay below the
+floor as well.
+
+11.3  Worst cases
+-----------------
+
+``rtl/gen/rdq_xcv_search.py`` (``make xcv-search``, outside CI, 325 s on two
+processes) bounds B for the twelve pairs, for every source exponent and every
+binade of the destination. The sources of one exponent and binade are an
+interval of integers C, and their scaled value C x u / v is compared with the
+integers. The smallest non-zero residue of C x u modulo v over the interval
+comes from a Euclid descent that follows the first term after each wrap. It is
+exact for moduli up to 2^640. A larger modulus exceeds every C, so no source
+of the interval lies on the grid, and u / v is cut to 640 fraction bits with
+the cut error taken off the bound. The distance is divided by the largest
+scaled value of the interval. Before the search the script compares itself
+with exhaustive enumeration on a 3-digit decimal and a 7-bit binary format
+and the reverse on a 10-bit binary and a 2-digit decimal format. After it,
+the closest source of every listed interval is checked with MPFR, and every
+directed case is decoded by the reference model and checked again with exact
+fractions. The results are kept in ``rtl/gen/xcv_search.txt``.
+
+The bounds in the destination's range are listed below. For a binary
+destination these are the binades from emin - p to emax, and for a decimal
+destination the source binades that reach from half the smallest subnormal to
+10^(emax+1). The margin is 255 bits less the bound's exponent, and W needed
+is the smallest width with 8 bits of margin.
+
+==============  ===========  ======  ========
+Pair            Bound        Margin  W needed
+==============  ===========  ======  ========
+D32 to B64      2^-83.77     171.23  93
+D32 to B128     2^-142.86    112.14  152
+D64 to B64      2^-115.01    139.99  125
+D64 to B128     2^-175.40    79.60   185
+D128 to B64     2^-174.03    80.97   184
+D128 to B128    2^-240.65    14.35   250
+B64 to D32      2^-86.62     168.38  96
+B64 to D64      2^-118.77    136.23  128
+B64 to D128     2^-180.44    74.56   190
+B128 to D32     2^-146.25    108.75  156
+B128 to D64     2^-180.15    74.85   190
+B128 to D128    2^-241.48    13.52   251
+==============  ===========  ======  ========
+
+Every pair holds at W = 256, with the smallest margin 13.52 bits for B128 to
+D128. The binades outside the range, where a result overflows or lies below
+half the smallest subnormal, were searched as well. They lower the bounds of
+four pairs, B128 to D64 to 2^-186.15 at the lowest, and every one still
+holds. The search takes k from the exact
+floor(e2 log10 2), which equals (e2 x 20201781) >> 26 for every binary128
+exponent.
+
+11.4  Exact and midpoint sources
+--------------------------------
+
+A distance is zero only for j from -48 to 50, where j = q for a decimal source
+and j = -k for a binary one, and the search finds no zero outside these
+exponents. A decimal source C x 10^q lies on the grid when 5^-q divides C
+(for q < 0) and its value O x 2^z, with O odd, has O < 2^(p+1). Its result is
+exact for O < 2^p and a midpoint otherwise. A binary source lies on the grid
+when y is an integer. Its decimal result is exact when the digits of y below
+the top P are zero, and a midpoint when they are 5 or 50. The exponents j
+with such sources in the destination's range are listed below.
+
+==============  ==============  ==============  ==============
+Pair            Zero distance   Exact result    Midpoint
+==============  ==============  ==============  ==============
+D32 to B64      -10 to 23       -10 to 22       13 to 23
+D32 to B128     -10 to 49       -10 to 48       39 to 49
+D64 to B64      -22 to 23       -22 to 22       0 to 23
+D64 to B128     -22 to 49       -22 to 48       26 to 49
+D128 to B64     -48 to 23       -48 to 22       -25 to 23
+D128 to B128    -48 to 49       -48 to 48       1 to 49
+B64 to D32      -22 to 11       -21 to 11       -12 to 11
+B64 to D64      -22 to 24       -21 to 23       1 to 24
+B64 to D128     -22 to 50       -21 to 49       27 to 50
+B128 to D32     -48 to 11       -47 to 11       -38 to 11
+B128 to D64     -48 to 24       -47 to 23       -25 to 24
+B128 to D128    -48 to 50       -47 to 49       1 to 50
+==============  ==============  ==============  ==============
+
+A binary source on the grid can also have a decimal result that is neither
+exact nor a midpoint, when the dropped digits of y are other than 0, 5 or 50.
+The table in ``rtl/gen/xcv_search.txt`` lists the binades of every j and one
+exact and one midpoint source for each.
+
+11.5  Directed cases
+--------------------
+
+The search writes two case files into ``dv/tests/cases``. ``xcv_hard.txt``
+holds the 24 closest sources in range of each pair, one per coefficient, and
+the 4 closest outside the range where the pair has such binades.
+``xcv_exact.txt`` holds, for each pair and each j of section 11.4, one source
+with an exact result and one midpoint source, with a normal result where one
+exists. Each line holds the source format, the destination format, the source
+encoding in hexadecimal and a note, which starts with ``hard``, ``outside``,
+``exact`` or ``midpoint``. Every case is meant to run under each of the five rounding
+attributes and with either sign.

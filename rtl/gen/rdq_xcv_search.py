@@ -100,7 +100,7 @@ def min_mod(n, m, a, b):
 
 
 # ----------------------------------------------------------------------------
-# Distance of one exponent
+# Distance of one span
 # ----------------------------------------------------------------------------
 @dataclass
 class Span:
@@ -333,6 +333,7 @@ class Chunk:
     spans: int = 0
     in_range: int = 0
     cut_spans: int = 0
+    cut_in_range: int = 0
     hard: list = field(default_factory=list)
     outside: list = field(default_factory=list)
     zeros: list = field(default_factory=list)
@@ -371,6 +372,7 @@ def search_chunk(task):
             chunk.spans += 1
             chunk.in_range += in_range
             chunk.cut_spans += not span.exact
+            chunk.cut_in_range += in_range and not span.exact
             if span.zero_first <= span.zero_last:
                 count = span.zero_last - span.zero_first + 1
                 if to_binary:
@@ -504,6 +506,7 @@ class PairResult:
     spans: int = 0
     in_range: int = 0
     cut_spans: int = 0
+    cut_in_range: int = 0
     worst: dict = field(default_factory=dict)
     failing: list = field(default_factory=list)
     hard: list = field(default_factory=list)
@@ -525,6 +528,7 @@ def run_search(jobs, chunk_size, limit_bits, log):
             result.spans += chunk.spans
             result.in_range += chunk.in_range
             result.cut_spans += chunk.cut_spans
+            result.cut_in_range += chunk.cut_in_range
             result.worst.update(chunk.worst)
             result.failing += chunk.failing
             result.zeros += chunk.zeros
@@ -600,16 +604,16 @@ def write_results(path, results, limit_bits, gaps, cases, constant, checks, seco
         failing = sum(1 for failure in result.failing if failure[2])
         margin = TABLE_W - 1 - worst[0]
         need = math.ceil(worst[0] + MARGIN + 1)
-        add(f"{pair_name(result):<14}{result.exponents:>10}{result.in_range:>10}{result.cut_spans:>10}"
+        add(f"{pair_name(result):<14}{result.exponents:>10}{result.in_range:>10}{result.cut_in_range:>10}"
             f"{'2^-' + format(worst[0], '.2f'):>11}{margin:>8.2f}{need:>10}"
             f"{'yes' if failing == 0 else 'no':>7}   {worst[1]}, {worst[2]}")
     add("")
     add("Bounds over every span, the out-of-range binades included")
     add("---------------------------------------------------------")
-    add(f"{'Pair':<14}{'Spans':>10}{'Bound':>11}{'Margin':>8}{'Failing':>9}   At exponent, binade")
+    add(f"{'Pair':<14}{'Spans':>10}{'Cut':>10}{'Bound':>11}{'Margin':>8}{'Failing':>9}   At exponent, binade")
     for result in results:
         worst = lowest(result, 1)
-        add(f"{pair_name(result):<14}{result.spans:>10}{'2^-' + format(worst[0], '.2f'):>11}"
+        add(f"{pair_name(result):<14}{result.spans:>10}{result.cut_spans:>10}{'2^-' + format(worst[0], '.2f'):>11}"
             f"{TABLE_W - 1 - worst[0]:>8.2f}{len(result.failing):>9}   {worst[1]}, {worst[2]}")
     add("")
     add("The exponent is q for a decimal source and e2 for a binary one. The binade")
@@ -802,7 +806,7 @@ def selftest(log):
         value, x = min_mod(n, m, a, b)
         if value != min((a * i + b) % m for i in range(n)) or (a * x + b) % m != value:
             raise AssertionError(f"min_mod({n}, {m}, {a}, {b})")
-    log("min_mod matches brute force on 20000 random cases")
+    log("the linear minimum modulo matches brute force on 20000 random cases")
 
     # Decimal to binary
     dec = Dec("T3", 3, -15, 12, 14)
