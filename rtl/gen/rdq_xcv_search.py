@@ -178,12 +178,6 @@ def span_distance(span, exact_bits=EXACT_BITS, approx_bits=APPROX_BITS):
     return span
 
 
-def distance_exact(c, num, den):
-    """Exact distance of c num / den to the nearest integer, as (numerator, den)."""
-    rest = c * num % den
-    return min(rest, den - rest), den
-
-
 # ----------------------------------------------------------------------------
 # Relative bound
 # ----------------------------------------------------------------------------
@@ -610,10 +604,12 @@ def write_results(path, results, limit_bits, gaps, cases, constant, checks, seco
     add("")
     add("Bounds over every span, the out-of-range binades included")
     add("---------------------------------------------------------")
-    add(f"{'Pair':<14}{'Spans':>10}{'Cut':>10}{'Bound':>11}{'Margin':>8}{'Failing':>9}   At exponent, binade")
+    add(f"{'Pair':<14}{'Spans':>10}{'Cut':>10}{'Bound':>11}{'Margin':>8}{'Failing':>9}"
+        "   At exponent, binade")
     for result in results:
         worst = lowest(result, 1)
-        add(f"{pair_name(result):<14}{result.spans:>10}{result.cut_spans:>10}{'2^-' + format(worst[0], '.2f'):>11}"
+        add(f"{pair_name(result):<14}{result.spans:>10}{result.cut_spans:>10}"
+            f"{'2^-' + format(worst[0], '.2f'):>11}"
             f"{TABLE_W - 1 - worst[0]:>8.2f}{len(result.failing):>9}   {worst[1]}, {worst[2]}")
     add("")
     add("The exponent is q for a decimal source and e2 for a binary one. The binade")
