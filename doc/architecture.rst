@@ -921,9 +921,8 @@ The source integer N has bit 112 set, F bit 255 and the aligned 5^b bit 146.
 S = F x 5^b therefore has 402 or 403 bits and enters the multiplier whole in
 23 iterations of 18 bits, and N x S lies in [2^513, 2^516). The multiplier
 resolves the low product bits as they leave the accumulator (section 7), so F
-is the only source of error. The
-exact scaled source is P = N x (F + delta) x 5^b and the product is
-P' = N x S, which gives
+is the only source of error. The exact scaled source is
+P = N x (F + delta) x 5^b and the product is P' = N x S, which gives
 
 * 0 <= P - P' = N x delta x 5^b < 2^113 x 2^147 = 2^260,
 * (P - P') / P = delta / (F + delta) < 2^-255 = 2^-(W-1).
