@@ -9,8 +9,8 @@ from rdq_model.seeding import seeded
 from xcvbench import ALL_RM, convert_op, fma_op, mul_op, rand_operand, run_conversions, start
 from xcvstim import random_pair
 
-RANDOM_CONVERSIONS = 2500
-MIXED_CONVERSIONS = 300
+RANDOM_CONVERSIONS = 6000
+MIXED_CONVERSIONS = 500
 
 
 def random_conversion(rng):

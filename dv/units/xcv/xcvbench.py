@@ -98,10 +98,12 @@ def word_text(fmt, word):
 
 
 def op_label(op):
-    if op["opcode"] in DESTINATION:
-        return (f"{OPCODE_NAMES[op['opcode']]} {FORMAT_NAMES[op['fmt']]} "
-                f"{RM_NAMES[op['rm']]} src {word_text(op['fmt'], op['a'])}")
-    return op["text"]
+    if op["opcode"] not in DESTINATION:
+        return op["text"]
+    label = (f"{OPCODE_NAMES[op['opcode']]} {FORMAT_NAMES[op['fmt']]} "
+             f"{RM_NAMES[op['rm']]} src {word_text(op['fmt'], op['a'])}")
+    upper = op.get("src", op["a"]) >> WIDTH[op["fmt"]]
+    return f"{label} with {upper:#x} above it" if upper else label
 
 
 # ----------------------------------------------------------------------------
