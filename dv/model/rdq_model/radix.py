@@ -49,7 +49,8 @@ def round_quotient(numerator, denominator, sign, rm):
 
 
 def overflow_to_infinity(sign, rm):
-    """True when an overflow of this sign returns infinity (section 12.3)."""
+    """True when an overflow of this sign returns infinity, else the largest
+    finite value."""
     if rm in (defs.RM_RNE, defs.RM_RNA):
         return True
     if rm == defs.RM_RUP:

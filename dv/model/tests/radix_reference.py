@@ -1,9 +1,9 @@
 # =============================================================================
 # radix_reference.py : MPFR references for the radix conversions
 # =============================================================================
-# The format parameters are written out here from IEEE 754-2008 and section
-# 12.1 of the interface specification, and binary words are decoded and
-# encoded here, so the references share only the decimal codec with the model.
+# The format parameters are written out here from IEEE 754-2008, and binary
+# words are decoded and encoded here, so the references share only the
+# decimal codec with the model.
 from dataclasses import dataclass
 from fractions import Fraction
 
@@ -90,7 +90,8 @@ TO_BINARY_OP = {B64: defs.OP_CVTB64, B128: defs.OP_CVTB128}
 
 
 def overflow_is_infinite(sign, rm):
-    """Section 12.3, table of overflow results."""
+    """RNE and RNA overflow to infinity, RTZ to the largest finite value, and
+    RUP and RDN to infinity only in their own direction."""
     if rm in (RNE, RNA):
         return True
     if rm == RUP:
@@ -331,7 +332,7 @@ def decimal_mismatch(fmt, result, expect, flags):
 
 
 def exponent_mismatch(fmt, record, inexact):
-    """Section 12.7: an inexact result has P digits or exponent qmin, an exact
+    """An inexact result has P digits or exponent qmin, an exact
     one the representable exponent closest to 0."""
     coefficient, exponent = record.coefficient, record.exponent
     if inexact:
@@ -352,7 +353,7 @@ def infinity_word(fmt, sign):
 
 
 def decimal_nan_word(fmt):
-    """Quiet NaN with sign 0 and payload 0 (sections 11.7 and 12.5)."""
+    """Quiet NaN with sign 0 and payload 0."""
     return 0b11111 << (fmt.bits - 6)
 
 

@@ -71,7 +71,7 @@ def check_to_binary(target, source, rm, sign, coefficient, exponent):
 
 
 # -----------------------------------------------------------------------------
-# Examples of the specification
+# Worked examples
 # -----------------------------------------------------------------------------
 @pytest.mark.parametrize("rm", ALL_RM, ids=RM_NAMES.get)
 @pytest.mark.parametrize("source", BINARIES, ids=lambda f: f.name)

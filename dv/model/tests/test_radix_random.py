@@ -220,7 +220,7 @@ def check_to_binary(source, target, rm, word):
     return mismatch(got, expected), got[1]
 
 
-# Pairs whose ranges allow overflow and underflow (section 11.7)
+# Pairs whose ranges allow overflow and underflow
 RANGED = {("B128", "D32"), ("B128", "D64"), ("B64", "D32"), ("D64", "B64"), ("D128", "B64"),
           ("D128", "B128")}
 

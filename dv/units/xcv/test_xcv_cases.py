@@ -27,7 +27,7 @@ def b64_hex(text):
 
 
 # ----------------------------------------------------------------------------
-# Examples of the specification
+# Worked examples
 # ----------------------------------------------------------------------------
 @cocotb.test()
 async def test_spec_examples(dut):
@@ -55,7 +55,7 @@ async def test_spec_examples(dut):
     # 2^53 + 1 lies halfway between two binary64 values
     ops += every_rm(defs.OP_CVTB64, D64, [decimal_word(D64, sign, (1 << 53) + 1, 0)
                                           for sign in (0, 1)])
-    await run_conversions(dut, ops, "specification examples")
+    await run_conversions(dut, ops, "worked examples")
 
 
 # ----------------------------------------------------------------------------

@@ -48,7 +48,7 @@ RM_NAMES = {defs.RM_RNE: "RNE", defs.RM_RTZ: "RTZ", defs.RM_RUP: "RUP", defs.RM_
 FLAG_NAMES = ((defs.NV, "NV"), (defs.DZ, "DZ"), (defs.OF, "OF"), (defs.UF, "UF"),
               (defs.NX, "NX"))
 
-# Latency and the cycles the multiplier stays held after IS (section 13.1)
+# Latency, and the cycles the multiplier stays held after IS
 LATENCY = {**{opcode: defs.LAT_CVBD for opcode in TO_DECIMAL},
            **{opcode: defs.LAT_CVDB for opcode in TO_BINARY},
            defs.OP_MUL: defs.LAT_BMUL, defs.OP_FMA: defs.LAT_FMA}
@@ -111,7 +111,7 @@ def op_label(op):
 # ----------------------------------------------------------------------------
 def convert_op(opcode, fmt, rm, word, upper=0):
     """A conversion with its model result. upper fills the register bits
-    above a 32 or 64-bit source, which a read ignores (section 9)."""
+    above a 32 or 64-bit source, which a read ignores."""
     width = WIDTH[fmt]
     word &= (1 << width) - 1
     if width < 128:
@@ -174,8 +174,8 @@ def sample_handle(signal):
 # Stream
 # ----------------------------------------------------------------------------
 def schedule(ops, first=2):
-    """IS cycles at the smallest spacing section 13.1 allows, the multiplier
-    being held by each operation for HOLD cycles."""
+    """IS cycles at the smallest legal spacing, the multiplier being held by
+    each operation for HOLD cycles."""
     cycles = []
     cycle = first
     for op in ops:

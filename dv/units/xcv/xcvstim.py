@@ -17,7 +17,7 @@ CASE_DIR = Path(__file__).resolve().parents[2] / "tests" / "cases"
 FORMAT_CODES = {name: code for code, name in FORMAT_NAMES.items()}
 LOG2_10 = math.log2(10)
 
-# Declets with bits 3:1 = 111 and bits 6:5 = 11 ignore bits 9:8 (section 12.5)
+# Declets with bits 3:1 = 111 and bits 6:5 = 11 ignore bits 9:8
 FREE_DECLETS = [declet for declet in range(256)
                 if (declet >> 1) & 7 == 7 and (declet >> 5) & 3 == 3]
 
