@@ -10,13 +10,14 @@ from rdq_model import defs
 from rdq_model.decfmt import FINITE, INF, QNAN, SNAN, DecRecord, encode
 from rdq_model.radix import round_to_binary
 
-from xcvbench import BINARY, CONVERT_TO, DECIMAL, DESTINATION, FORMAT_NAMES
+from xcvbench import (ALL_RM, BINARY, CONVERT_TO, DECIMAL, DESTINATION, FORMAT_NAMES, WIDTH,
+                      convert_op)
 
 CASE_DIR = Path(__file__).resolve().parents[2] / "tests" / "cases"
 FORMAT_CODES = {name: code for code, name in FORMAT_NAMES.items()}
 LOG2_10 = math.log2(10)
 
-# Declets with bits 3:1 = 111 and bits 6:5 = 11 ignore bits 9:8 (section 12.5)
+# Declets with bits 3:1 = 111 and bits 6:5 = 11 ignore bits 9:8
 FREE_DECLETS = [declet for declet in range(256)
                 if (declet >> 1) & 7 == 7 and (declet >> 5) & 3 == 3]
 
@@ -228,3 +229,13 @@ def read_case_table(file_name):
     if not cases:
         raise ValueError(f"{path.name} holds no case")
     return cases
+
+
+def table_ops(file_name):
+    """Every line of a table in every attribute, as given and with its sign
+    inverted, as the tables ask."""
+    ops = []
+    for opcode, fmt, word, _ in read_case_table(file_name):
+        for source in (word, word ^ (1 << (WIDTH[fmt] - 1))):
+            ops += [convert_op(opcode, fmt, rm, source) for rm in ALL_RM]
+    return ops
