@@ -1,6 +1,6 @@
 [options]
 mode cover
-depth 32
+depth 48
 timeout 600
 
 [engines]

@@ -319,6 +319,52 @@ module rdq_iss_eng_fv (
   end
 
   // --------------------------------------------------------------------------
+  // Binary multiplier and radix conversion reference
+  // --------------------------------------------------------------------------
+  // Multiplier operations of the last six cycles, the cycles a conversion
+  // still holds the multiplier, and the conversion in flight until its E4
+  // cycle. A trap cancels the conversion but not the hold.
+  wire                     bmul_issue = u_dut.u_slot.slot_reserve && u_dut.u_slot.slot_bmul;
+  wire                     xcv_issue = u_dut.u_slot.slot_reserve && u_dut.u_slot.slot_xcv;
+
+  logic [ RDQ_II_BMUL-2:0] bmul_recent;
+  logic [         K_W-1:0] xcv_hold;
+  logic                    m_xcv_live;
+  logic [         K_W-1:0] m_xcv_left;
+  logic [RDQ_CB_IDX_W-1:0] m_xcv_index;
+  logic [RDQ_CB_DEPTH-1:0] xcv_entry;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bmul_recent <= '0;
+      xcv_hold    <= '0;
+    end else begin
+      bmul_recent <= {bmul_recent[RDQ_II_BMUL-3:0], bmul_issue};
+      xcv_hold    <= xcv_issue ? engine_k - 1'b1 : (xcv_hold != '0) ? xcv_hold - 1'b1 : '0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_xcv_live <= 1'b0;
+    end else if (xcv_issue) begin
+      m_xcv_live  <= 1'b1;
+      m_xcv_left  <= engine_k - 1'b1;
+      m_xcv_index <= cb_tail;
+    end else if (trap || (m_xcv_live && m_xcv_left == '0)) begin
+      m_xcv_live <= 1'b0;
+    end else if (m_xcv_live) begin
+      m_xcv_left <= m_xcv_left - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (alloc) begin
+      xcv_entry[cb_tail] <= xcv_issue;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Divide reference
   // --------------------------------------------------------------------------
   // The divide leaves E8 k + 4 cycles after IS unless a trap cancels it
@@ -380,6 +426,7 @@ module rdq_iss_eng_fv (
   // --------------------------------------------------------------------------
   localparam integer STAGES = RDQ_LAT_PIPE;
   localparam integer RECORDS = 4;
+  localparam integer DMUL_RECORD = 2;
   localparam integer DIV_RECORD = 3;
   localparam integer E3 = 2;
   localparam integer E4 = 3;
@@ -480,17 +527,18 @@ module rdq_iss_eng_fv (
     end
   end
 
+  // A radix conversion's record is level with the spacing counter, which
+  // then runs from k - 1 instead of 6.
   wire [K_W-1:0] gap_near = bmul_gap + K_W'(RDQ_K_BMUL - RDQ_II_BMUL);
   wire [K_W-1:0] gap_far = bmul_gap + K_W'(RDQ_K_FMA - RDQ_II_BMUL);
-  wire youngest_seen = (record_valid[0] && (count_of(
-      0
-  ) == gap_near || count_of(
-      0
-  ) == gap_far)) || (record_valid[1] && (count_of(
-      1
-  ) == gap_near || count_of(
-      1
-  ) == gap_far));
+  wire [1:0] level_seen = {
+    record_valid[1] && count_of(1) == bmul_gap, record_valid[0] && count_of(0) == bmul_gap
+  };
+  wire [1:0] ahead_seen = {
+    record_valid[1] && (count_of(1) == gap_near || count_of(1) == gap_far),
+    record_valid[0] && (count_of(0) == gap_near || count_of(0) == gap_far)
+  };
+  wire youngest_seen = level_seen != '0 || ahead_seen != '0;
   wire [K_W-1:0] bmul_older = (count_of(0) < count_of(1)) ? count_of(0) : count_of(1);
 
   always @(*) begin
@@ -502,10 +550,50 @@ module rdq_iss_eng_fv (
           1
       ) <= K_W'(5))));
       assert (!(record_valid[0] && record_valid[1]) || bmul_older + K_W'(2) <= bmul_gap);
-      assert (bmul_gap <= K_W'(RDQ_II_BMUL - 1));
+      assert (bmul_gap <= K_W'(RDQ_K_CVBD - 1));
+      assert (xcv_hold == '0 || xcv_hold == bmul_gap);
+      assert (bmul_gap < K_W'(RDQ_II_BMUL) || (xcv_hold == bmul_gap && level_seen != '0));
+      assert ((bmul_recent & (bmul_recent - 1'b1)) == '0);
+      for (int age = 0; age < RDQ_II_BMUL - 1; age++) begin
+        assert (!bmul_recent[age] || bmul_gap == K_W'(RDQ_II_BMUL - 1 - age) ||
+            bmul_gap == K_W'(RDQ_K_CVDB - 1 - age) || bmul_gap == K_W'(RDQ_K_CVBD - 1 - age));
+      end
       assert (!record_valid[DIV_RECORD] || div_left == LEFT_W'(count_of(
           DIV_RECORD
       )) + LEFT_W'(E4_TO_E8));
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Radix conversion in the multiplier
+  // --------------------------------------------------------------------------
+  // Until its E4 cycle the conversion is in a binary multiplier record, live
+  // unless a trap has cancelled it.
+  always @(*) begin
+    if (rst_n) begin
+      assert (!m_xcv_live || xcv_hold == m_xcv_left);
+      assert (!(m_xcv_live && m_xcv_left != '0) || (record_valid[0] && record_live[0] && count_of(
+          0
+      ) == m_xcv_left && record_index[0+:RDQ_CB_IDX_W] == m_xcv_index) ||
+          (record_valid[1] && record_live[1] && count_of(
+          1
+      ) == m_xcv_left && record_index[RDQ_CB_IDX_W+:RDQ_CB_IDX_W] == m_xcv_index));
+      assert (!m_xcv_live || (cb_valid[m_xcv_index] && !cb_done[m_xcv_index] &&
+          xcv_entry[m_xcv_index]));
+    end
+  end
+
+  // The divide record is left out, because an early-committed divide frees
+  // its entry while the record still counts.
+  for (genvar record = 0; record < DIV_RECORD; record++) begin : gen_xcv_record
+    wire [RDQ_CB_IDX_W-1:0] index = record_index[record*RDQ_CB_IDX_W+:RDQ_CB_IDX_W];
+
+    always @(*) begin
+      if (rst_n) begin
+        assert (!(record_valid[record] && record_live[record] && count_of(record) != '0 &&
+                  xcv_entry[index]) || (record != DMUL_RECORD && m_xcv_live &&
+                                        m_xcv_index == index && m_xcv_left == count_of(record)));
+      end
     end
   end
 
@@ -866,6 +954,36 @@ module rdq_iss_eng_fv (
   end
 
   // --------------------------------------------------------------------------
+  // Radix conversions
+  // --------------------------------------------------------------------------
+  // Multiplier operations are 7 cycles apart, and none issues from a
+  // conversion's IS cycle until its E4 cycle. The conversion enters E4 in
+  // that cycle unless a trap cancelled it, and a conversion result enters
+  // E4 at no other time. Its entry is never committed before it is done.
+  wire xcv_in_e4 = ctl_valid[E4] && ctl_engine[E4] && !ctl_div[E4] && xcv_entry[stage_index(E4)];
+
+  always @(*) begin
+    if (rst_n) begin
+      assert (!bmul_issue || bmul_recent == '0);
+      assert (!bmul_issue || xcv_hold == '0);
+      assert (!(m_xcv_live && m_xcv_left == '0) || (ctl_valid[E4] && ctl_engine[E4] &&
+          !ctl_div[E4] && stage_index(
+          E4
+      ) == m_xcv_index));
+      assert (!xcv_in_e4 || (m_xcv_live && m_xcv_left == '0 && stage_index(E4) == m_xcv_index));
+      assert (!(commit && xcv_entry[cb_head] && !cb_done[cb_head]));
+    end
+  end
+
+  for (genvar entry = 0; entry < RDQ_CB_DEPTH; entry++) begin : gen_xcv
+    always @(*) begin
+      if (rst_n) begin
+        assert (!(cb_valid[entry] && xcv_entry[entry]) || !cb_div[entry]);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Reachability
   // --------------------------------------------------------------------------
 `ifdef FV_COVER
@@ -888,6 +1006,13 @@ module rdq_iss_eng_fv (
       cover (ldq_wb_valid && cb_valid[ldq_wb_index]);
       cover (rq_store_fill);
       cover (spared && rf_wen1 && rq_fill);
+      cover (xcv_issue && ((record_valid[0] && count_of(
+          0
+      ) != '0) || (record_valid[1] && count_of(
+          1
+      ) != '0)));
+      cover (u_dut.iss_stall_struct_is && u_dut.dec_xcv && u_dut.slot_bmul_busy);
+      cover (trap && m_xcv_live);
     end
   end
 `endif

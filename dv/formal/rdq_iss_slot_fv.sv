@@ -39,12 +39,14 @@ module rdq_iss_slot_fv (
   // Issue side, as in rdq_iss
   // --------------------------------------------------------------------------
   // Engine 1 is the binary multiplier, 2 the decimal multiplier and 3 the
-  // divide engine. Each takes only the offsets of its classes.
+  // divide engine. Each takes only the offsets of its classes. On the binary
+  // multiplier, offsets 2 and 3 are the radix conversions.
   logic [K_W-1:0] k;
 
   always @(*) begin
     case (engine_sel)
-      2'd1: k = (k_sel == 2'd1) ? K_W'(RDQ_K_FMA) : K_W'(RDQ_K_BMUL);
+      2'd1: k = (k_sel == 2'd0) ? K_W'(RDQ_K_BMUL) : (k_sel == 2'd1) ? K_W'(RDQ_K_FMA) :
+          (k_sel == 2'd2) ? K_W'(RDQ_K_CVDB) : K_W'(RDQ_K_CVBD);
       2'd2: k = k_sel[0] ? K_W'(RDQ_K_DMUL34) : K_W'(RDQ_K_DMUL16);
       2'd3: k = (k_sel == 2'd0) ? K_W'(RDQ_K_DDIV16) :
           (k_sel == 2'd1) ? K_W'(RDQ_K_DDIV34) : K_W'(RDQ_K_BDIV);
@@ -68,6 +70,7 @@ module rdq_iss_slot_fv (
   wire bmul = engine_sel == 2'd1;
   wire dmul = engine_sel == 2'd2;
   wire div = engine_sel == 2'd3;
+  wire xcv = bmul && k_sel[1];
   wire unit_busy = (bmul && bmul_busy) || (dmul && dmul_busy) || (div && div_busy);
   wire reserve = reserve_req && engine_sel != 2'd0 && !engine_busy && !unit_busy && !flush;
   wire pipe_issue = pipe_req && !reserve && !pipe_busy && !flush;
@@ -81,6 +84,7 @@ module rdq_iss_slot_fv (
       .slot_bmul         (bmul),
       .slot_dmul         (dmul),
       .slot_div          (div),
+      .slot_xcv          (xcv),
       .slot_k            (k),
       .slot_opcode       (opcode),
       .slot_format       (format),
@@ -175,6 +179,7 @@ module rdq_iss_slot_fv (
   logic [         K_W-1:0] watch_left;
   logic [RDQ_CB_IDX_W-1:0] watch_index;
   logic [   RDQ_OPC_W-1:0] watch_opcode;
+  logic                    watch_xcv;
 
   wire                     watch_div = watch_record == 2'd3;
 
@@ -195,6 +200,7 @@ module rdq_iss_slot_fv (
       watch_left   <= k - 1'b1;
       watch_index  <= index;
       watch_opcode <= opcode;
+      watch_xcv    <= xcv;
     end
   end
 
@@ -202,10 +208,41 @@ module rdq_iss_slot_fv (
       !(flush && !(watch_div && keep_div));
 
   // --------------------------------------------------------------------------
+  // Binary multiplier reference
+  // --------------------------------------------------------------------------
+  // Reservations of the last six cycles, and the cycles a conversion still
+  // holds the multiplier before its E4 cycle
+  logic [RDQ_II_BMUL-2:0] bmul_recent;
+  logic [        K_W-1:0] xcv_hold;
+  logic                   xcv_e4;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bmul_recent <= '0;
+      xcv_hold    <= '0;
+      xcv_e4      <= 1'b0;
+    end else begin
+      bmul_recent <= {bmul_recent[RDQ_II_BMUL-3:0], reserve && bmul};
+      xcv_hold    <= (reserve && xcv) ? k - 1'b1 : (xcv_hold != '0) ? xcv_hold - 1'b1 : '0;
+      xcv_e4      <= xcv_hold == K_W'(1);
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Properties
   // --------------------------------------------------------------------------
   always @(posedge clk) begin
     if (rst_n) begin
+      // Multiplier operations at least 7 cycles apart, and none from a
+      // conversion's IS cycle until its E4 cycle
+      assert (!(reserve && bmul) || bmul_recent == '0);
+      assert (!(reserve && bmul) || xcv_hold == '0);
+
+      // Every multiplier operation, a conversion included, takes exactly one
+      // of the two records
+      assert (!(reserve && bmul) || u_dut.slot_load[1:0] == 2'b01 ||
+          u_dut.slot_load[1:0] == 2'b10);
+
       // One injection at a time, never beside a pipeline operation in E3
       assert ((u_dut.slot_inject_hit & (u_dut.slot_inject_hit - 1'b1)) == '0);
       assert (!(inject && pipe_stage[2] && !flush));
@@ -248,22 +285,35 @@ module rdq_iss_slot_fv (
     end
   end
 
-  wire [K_W-1:0] gap_near = u_dut.slot_bmul_gap_q + K_W'(RDQ_K_BMUL - RDQ_II_BMUL);
-  wire [K_W-1:0] gap_far = u_dut.slot_bmul_gap_q + K_W'(RDQ_K_FMA - RDQ_II_BMUL);
-  wire youngest_seen = (valid[0] && (count[0+:K_W] == gap_near || count[0+:K_W] == gap_far)) ||
-      (valid[1] && (count[K_W+:K_W] == gap_near || count[K_W+:K_W] == gap_far));
+  wire [K_W-1:0] bmul_gap = u_dut.slot_bmul_gap_q;
+  wire [K_W-1:0] gap_near = bmul_gap + K_W'(RDQ_K_BMUL - RDQ_II_BMUL);
+  wire [K_W-1:0] gap_far = bmul_gap + K_W'(RDQ_K_FMA - RDQ_II_BMUL);
+  wire youngest_seen = (valid[0] && (count[0+:K_W] == gap_near || count[0+:K_W] == gap_far ||
+      count[0+:K_W] == bmul_gap)) || (valid[1] && (count[K_W+:K_W] == gap_near ||
+      count[K_W+:K_W] == gap_far || count[K_W+:K_W] == bmul_gap));
+  wire xcv_seen = (valid[0] && count[0+:K_W] == bmul_gap) ||
+      (valid[1] && count[K_W+:K_W] == bmul_gap);
 
   always @(posedge clk) begin
     if (rst_n) begin
       // The youngest binary multiplier record is k - 7 cycles ahead of the
-      // spacing counter, and the older is within gap - 2 cycles of E4.
+      // spacing counter, or level with it for a conversion, and the older
+      // is within gap - 2 cycles of E4.
       assert (u_dut.slot_bmul_gap_q == '0 || youngest_seen);
+      assert (xcv_hold == '0 || xcv_hold == bmul_gap);
+      assert (bmul_gap < K_W'(RDQ_II_BMUL) || (xcv_hold == bmul_gap && xcv_seen));
       assert (u_dut.slot_bmul_gap_q != '0 ||
           ((!valid[0] || count[0+:K_W] <= K_W'(5)) && (!valid[1] || count[K_W+:K_W] <= K_W'(5))));
       // Two binary multiplier records: the older is within gap - 2 of E4
       assert (!(valid[0] && valid[1]) || (((count[0+:K_W] < count[K_W+:K_W]) ?
           count[0+:K_W] : count[K_W+:K_W]) + K_W'(2) <= u_dut.slot_bmul_gap_q));
-      assert (u_dut.slot_bmul_gap_q <= K_W'(RDQ_II_BMUL - 1));
+      assert (bmul_gap <= K_W'(RDQ_K_CVBD - 1));
+      assert ((bmul_recent & (bmul_recent - 1'b1)) == '0);
+      for (int age = 0; age < RDQ_II_BMUL - 1; age++) begin
+        assert (!bmul_recent[age] || bmul_gap == K_W'(RDQ_II_BMUL - 1 - age) ||
+            bmul_gap == K_W'(RDQ_K_CVDB - 1 - age) || bmul_gap == K_W'(RDQ_K_CVBD - 1 - age));
+      end
+      assert (!(watching && watch_xcv) || xcv_hold == watch_left);
       assert (!valid[3] || u_dut.slot_div_left_q == LEFT_W'(count[3*K_W+:K_W]) + LEFT_W'(4));
       assert (!watching || (valid[watch_record] &&
           count[watch_record*K_W+:K_W] == watch_left &&
@@ -284,6 +334,10 @@ module rdq_iss_slot_fv (
       cover (watch_due && watch_record == 2'd2 && count[3*K_W+:K_W] != '0 && valid[3]);
       cover (inject && pipe_stage[1]);
       cover (watching && !watch_live && u_dut.slot_inject_hit == '0 && watch_left == K_W'(1));
+      cover (reserve && xcv && ((valid[0] && count[0+:K_W] != '0) ||
+          (valid[1] && count[K_W+:K_W] != '0)));
+      cover (reserve && bmul && xcv_e4);
+      cover (watch_due && watch_xcv && valid[2]);
     end
   end
 `endif
