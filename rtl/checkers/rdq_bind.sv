@@ -208,11 +208,10 @@ bind rdq_top rdq_cov_chk u_cov_chk (
     .dmul_busy    (u_dmul.dmul_run),
     .ddiv_busy    (u_div.u_ddiv.ddiv_busy),
     .bdiv_busy    (u_div.u_bdiv.bdiv_busy),
-    .is_opcode    (u_iss.iq_opcode),
-    .is_format    (u_iss.iq_format),
+    .is_mul       (u_iss.dec_bmul),
+    .is_xcv       (u_iss.dec_xcv),
     .stall_struct (obs_stall_struct),
     .mul_busy     (u_iss.slot_bmul_busy),
-    .xcv_fire     (u_iss.iss_fire_is && u_iss.dec_xcv),
     .cb_tail      (u_iss.cb_tail),
     .cb_head      (u_iss.u_cb.cb_head_q),
     .cb_full      (u_iss.cb_full)

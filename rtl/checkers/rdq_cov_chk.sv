@@ -146,11 +146,10 @@ module rdq_cov_chk (
     dmul_busy,
     ddiv_busy,
     bdiv_busy,
-    is_opcode,
-    is_format,
+    is_mul,
+    is_xcv,
     stall_struct,
     mul_busy,
-    xcv_fire,
     cb_tail,
     cb_head,
     cb_full
@@ -280,11 +279,10 @@ module rdq_cov_chk (
   input logic bdiv_busy;
 
   // Issue stage and completion buffer
-  input logic [RDQ_OPC_W-1:0] is_opcode;
-  input logic [RDQ_FMT_W-1:0] is_format;
+  input logic is_mul;
+  input logic is_xcv;
   input logic stall_struct;
   input logic mul_busy;
-  input logic xcv_fire;
   input logic [RDQ_CB_IDX_W-1:0] cb_tail;
   input logic [RDQ_CB_IDX_W-1:0] cb_head;
   input logic cb_full;
@@ -1126,7 +1124,8 @@ module rdq_cov_chk (
   // Radix conversions at issue
   // ==========================================================================
   // The binary multiplier classes are told apart at E1, so the last
-  // operation that took the multiplier is known while the next one waits.
+  // operation that took the multiplier is known while the next one waits in
+  // IS. There the decode tells a legal conversion from the other classes.
   function automatic logic to_decimal(input logic [RDQ_OPC_W-1:0] opcode);
     return opcode == RDQ_OP_CVTD32 || opcode == RDQ_OP_CVTD64 || opcode == RDQ_OP_CVTD128;
   endfunction
@@ -1140,8 +1139,8 @@ module rdq_cov_chk (
     logic integer_cvt;
     integer_cvt = opcode == RDQ_OP_CVTSF || opcode == RDQ_OP_CVTUF || opcode == RDQ_OP_CVTFS ||
         opcode == RDQ_OP_CVTFU;
-    return (opcode == RDQ_OP_MUL && format == RDQ_FMT_B128) || opcode == RDQ_OP_FMA ||
-        (integer_cvt && format != RDQ_FMT_B128);
+    return ((opcode == RDQ_OP_MUL || opcode == RDQ_OP_FMA) && format == RDQ_FMT_B128) ||
+        (integer_cvt && (format == RDQ_FMT_D64 || format == RDQ_FMT_D128));
   endfunction
 
   logic last_mul_xcv_q;
@@ -1158,10 +1157,9 @@ module rdq_cov_chk (
   end
 
   always_ff @(posedge clk) begin
-    if (obs_is_fire) xcv_entry_q[cb_tail] <= xcv_fire;
+    if (obs_is_fire) xcv_entry_q[cb_tail] <= is_xcv;
   end
 
-  wire is_xcv = to_decimal(is_opcode) || to_binary(is_opcode);
   wire mul_wait = rst_n && stall_struct && mul_busy;
   wire head_xcv = xcv_entry_q[cb_head];
 
@@ -1169,7 +1167,7 @@ module rdq_cov_chk (
     `RDQ_COV_HIT(cvbd_issued, rst_n && valid_e1 && to_decimal(opcode_e1))
     `RDQ_COV_HIT(cvdb_issued, rst_n && valid_e1 && to_binary(opcode_e1))
     `RDQ_COV_HIT(xcv_behind_mul, mul_wait && is_xcv && !last_mul_xcv_q)
-    `RDQ_COV_HIT(mul_behind_xcv, mul_wait && mul_class(is_opcode, is_format) && last_mul_xcv_q)
+    `RDQ_COV_HIT(mul_behind_xcv, mul_wait && is_mul && !is_xcv && last_mul_xcv_q)
     `RDQ_COV_HIT(xcv_behind_xcv, mul_wait && is_xcv && last_mul_xcv_q)
     `RDQ_COV_HIT(xcv_trap, trap_take && head_xcv)
     `RDQ_COV_HIT(cb_full_behind_xcv, rst_n && cb_full && head_xcv)
