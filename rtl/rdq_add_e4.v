@@ -283,8 +283,11 @@ module rdq_add_e4 (
       {{2{mul_exp_e4[RDQ_EXP_W-1]}}, mul_exp_e4};
   wire add_aln_pref_in_e4 = add_aln_pref_s_e4 >= add_aln_exp_s_e4;
   wire add_aln_pref_far_e4 = add_aln_lpref_e4 > 18'sd255;
-  wire add_mul_pref_in_e4 = add_mul_pref_s_e4 >= add_mul_exp_s_e4;
-  wire add_mul_pref_far_e4 = add_mul_lpref_e4 > 18'sd255;
+  // A decimal result from a binary source never rounds at its preferred
+  // exponent. Its pref of 0 only gives an exact zero its exponent, and an
+  // exact non-zero result arrives already stripped to its final exponent.
+  wire add_mul_pref_in_e4 = ~add_to_dec_e4 & (add_mul_pref_s_e4 >= add_mul_exp_s_e4);
+  wire add_mul_pref_far_e4 = ~add_to_dec_e4 & (add_mul_lpref_e4 > 18'sd255);
 
   wire add_aln_sub_lcase_e4 = aln_sub_e4 & ~add_aln_exact_e4;
 
