@@ -42,7 +42,7 @@ Unit           Where                      Contents
 ``rdq_pak``    E8                         preferred exponent, DPD encode, binary pack,
                                           NaN results
 ``rdq_bmul``   after E1, into E4          binary128 multiply and FMA, decimal and integer
-                                          coefficient conversion
+                                          coefficient conversion, radix conversions
 ``rdq_dmul``   after E1, into E4          decimal multiply
 ``rdq_ddiv``   divide engine, into E4     decimal divide
 ``rdq_bdiv``   divide engine, into E4     binary128 divide and square root
@@ -315,8 +315,9 @@ digits a cycle as one multiply by 10^4 and add (BCD to integer), and t + 8
 places the window. The decimal fraction reaches E4 as the two-bit code of
 section 10.11, and the round-up is done by the injection.
 
-The multiplier resolves its product fully before E4, so ``bmul_carry_e4`` and
-``bmul_cin_e4`` are zero. Products whose window exponent would pass the
+The multiplier resolves its product fully before E4, so ``bmul_carry_e4`` is
+zero, and ``bmul_cin_e4`` is zero for every operation but a radix conversion
+(section 11.3). Products whose window exponent would pass the
 binary range the rounder handles are sent as 2^143 with sticky at the
 largest such exponent, and products far below the subnormal range as a round
 bit and sticky, so the round position always lies inside the window. The
@@ -883,7 +884,119 @@ and completed by ``rf_st_accept``, so a reported store has reached the L1.
 A load whose request is out when a trap is taken keeps its tag until its
 response arrives, and that response writes nothing.
 
-11  Radix conversion precision
+11  Radix conversions
+=====================
+
+The conversions between the decimal and binary formats (``CVTD32``,
+``CVTD64``, ``CVTD128``, ``CVTB64`` and ``CVTB128``) run in ``rdq_bmul`` and
+reuse its Booth array. Both directions reduce a finite source to a product
+N x 5^j x 2^i with j from -6176 to 6111, which is formed with a rounded power
+of five and tested for an exact result before E4 rounds it. Section 12 shows
+that the table is wide enough for that test.
+
+11.1  Datapath
+--------------
+
+The datapath is split over the submodules below, so that place and route can
+run them apart.
+
+=========================  =====================================================
+Module                     Contents
+=========================  =====================================================
+``rdq_bmul_xcv``           start decode, exponents and table index, control
+                           counter, special operands, clamps, hand-over fields
+``rdq_bmul_xtab``          power-of-five ROM, written by a generator (section
+                           12.1)
+``rdq_bmul_xsm``           serial multiplier S = F(a) x 5^b, 18 bits a cycle
+``rdq_bmul_xd2b``          BCD coefficient to binary, 4 digits a cycle, and the
+                           normalize
+``rdq_bmul_xcv_prod``      kept product bits, exact-run test, integer of y and
+                           the binary window
+``rdq_bmul_xcv_dec``       binary to BCD through ``rdq_bmul_xb2d`` (11 bits a
+                           cycle), digit placement and the strip of exact
+                           results
+=========================  =====================================================
+
+A decimal source C x 10^q is converted to a binary integer most significant
+group first (value x 10^4 plus the next four digits each cycle), and the
+result N is shifted left until bit 112 is set, so j = q. A binary source
+already arrives from E1 with its significand M normalized to bit 112. Its
+decimal exponent k = floor(e2 log10 2) - P, where e2 is the exponent of the
+leading bit and P the destination's digits, is formed in E2 as
+(e2 x 20201781) >> 26, which equals the floor for every binary128 exponent,
+and j = -k. The integer part of y = x / 10^k then has P + 1 or P + 2 digits.
+
+The index splits j into 64a + b. The ROM returns F(a), 5^(64a) to 256 bits
+rounded toward zero, and 5^b exact in 147 bits, both left-aligned with their
+exponents. The serial multiplier takes 5^b as its multiplicand and F(a) 18
+bits a cycle through the array's Booth recoding, and registers 18 bits of S a
+cycle, least significant first. Its output flop keeps the ROM, the serial
+multiplier and the array's recoder in separate cycles. The array takes those
+18 bits in place of its multiplier operand, with N or M as the multiplicand,
+for 23 iterations, so the whole of S (402 or 403 bits) enters it. The product
+N x S lies in [2^513, 2^516), and product bits 262 and up are kept. The error
+of the rounded table entry lies below bit 260.
+
+11.2  Exact-run test
+--------------------
+
+Because F(a) is rounded down, a source whose scaled value lies on a rounding
+boundary leaves a run of ones, or of zeros when the table entry is exact,
+from just below the destination's round position down to the test floor 248
+bits below the leading one. For a binary destination the run starts below
+the midpoint bit of the destination precision. For a decimal destination it
+is the fraction of y below its integer part. On a match the guard bits and
+sticky take the exact pattern, and a run of ones adds one unit at the bottom
+of the kept part. Any other pattern gives sticky 1. Section 12.2 shows that
+no source off the boundaries leaves such a run.
+
+11.3  Hand-over and exact decimal results
+-----------------------------------------
+
+A binary destination gets a window in the convention of the binary128
+multiply (section 7), clamped with the destination's limits, with the
+binary64 destination at the narrowing placement of section 10.12. A run of
+ones is handed over as ``bmul_cin_e4``. A decimal destination gets the
+integer of y converted to BCD, placed with its leading digit at P + 1. An
+exact decimal result is stripped of trailing zero digits toward exponent 0
+before the hand-over, so E4 to E8 never round it and it takes the exponent
+closest to 0. ``bmul_pref_e4`` is 0 and gives an exact zero its exponent. A
+window exponent below qmin - 35 leaves only sticky. E4 to E8 take the result
+format and radix from the opcode, because the control line carries the
+source format.
+
+11.4  Schedule and issue
+------------------------
+
+Each direction has one schedule for every operand class and format pair.
+Cycles are counted from the IS cycle t, and both schedules end in the cycle
+before the E4 slot, t + k - 1, which loads the hand-over flops.
+
+================  ==================================  ==================================
+Cycle             Binary to decimal (CVBD, k = 42)    Decimal to binary (CVDB, k = 38)
+================  ==================================  ==================================
+t + 2             exponent and table index            coefficient conversion starts
+t + 3             table read                          table read
+t + 4             first serial multiplier output      coefficient conversion
+t + 5 to t + 27   23 array iterations                 coefficient conversion to t + 10
+t + 11                                                normalize
+t + 12                                                first serial multiplier output
+t + 13 to t + 35                                      23 array iterations
+t + 28            run test and increment
+t + 29 to t + 39  BCD conversion
+t + 36                                                run test and window
+t + 37                                                clamps, hand-over flops loaded
+t + 40            strip of exact results
+t + 41            window, hand-over flops loaded
+================  ==================================  ==================================
+
+A conversion holds the binary multiplier from IS to its E4 cycle t + k, so
+``rdq_iss_slot`` keeps the multiplier busy for k cycles after it, and waits
+for the 7-cycle interval of an earlier BMUL, FMA or DCVT operation. It holds
+one completion buffer entry and is never committed early, so at most 15
+younger operations complete behind it before issue stalls until it commits.
+
+12  Radix conversion precision
 ==============================
 
 A conversion between the radixes multiplies the normalized source integer by
@@ -892,7 +1005,7 @@ destination's round position. The power of five is rounded down, so a source
 that lies on a rounding boundary leaves a run of zeros or ones in those bits.
 A table of W = 256 bits is wide enough that no other source leaves such a run.
 
-11.1  Power-of-five table
+12.1  Power-of-five table
 -------------------------
 
 5^j is taken as 5^(64a) x 5^b with j = 64a + b, a from -97 to 95 and b from 0
@@ -914,7 +1027,7 @@ Port                Dir    Bits  Meaning
 ``xtab_p_shift``    out    8     the shift, 5^b = ``xtab_p`` x 2^-shift
 ==================  =====  ====  ===========================================
 
-11.2  Product error
+12.2  Product error
 -------------------
 
 The source integer N has bit 112 set, F bit 255 and the aligned 5^b bit 146.
@@ -952,7 +1065,7 @@ argument needs the product to be exact down to the test floor. Product bits
 dropped without their carry would add to the error and must stay below the
 floor as well.
 
-11.3  Worst cases
+12.3  Worst cases
 -----------------
 
 ``rtl/gen/rdq_xcv_search.py`` (``make xcv-search``, outside CI, 325 s on two
@@ -1002,7 +1115,7 @@ holds. The search takes k from the exact
 floor(e2 log10 2), which equals (e2 x 20201781) >> 26 for every binary128
 exponent.
 
-11.4  Exact and midpoint sources
+12.4  Exact and midpoint sources
 --------------------------------
 
 A distance is zero only for j from -48 to 50, where j = q for a decimal source
@@ -1036,13 +1149,13 @@ exact nor a midpoint, when the dropped digits of y are other than 0, 5 or 50.
 The table in ``rtl/gen/xcv_search.txt`` lists the binades of every j and one
 exact and one midpoint source for each.
 
-11.5  Directed cases
+12.5  Directed cases
 --------------------
 
 The search writes two case files into ``dv/tests/cases``. ``xcv_hard.txt``
 holds the 24 closest sources in range of each pair, one per coefficient, and
 the 4 closest outside the range where the pair has such binades.
-``xcv_exact.txt`` holds, for each pair and each j of section 11.4, one source
+``xcv_exact.txt`` holds, for each pair and each j of section 12.4, one source
 with an exact result and one midpoint source, with a normal result where one
 exists. Each line holds the source format, the destination format, the source
 encoding in hexadecimal and a note, which starts with ``hard``, ``outside``,
