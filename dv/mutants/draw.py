@@ -32,6 +32,10 @@ UNITS = {
     "dmul": (("rdq_dmul*.v",), 2, "units/dmul/test_dmul"),
     "ddiv": (("rdq_ddiv*.v",), 2, "units/ddiv/test_ddiv"),
     "bdiv": (("rdq_bdiv*.v", "rdq_div.v", "rdq_div_*.v"), 2, "units/bdiv/test_bdiv"),
+    # Radix conversions, drawn after the first 30. The generated table is
+    # left out, because its lines are constants that a generator writes.
+    "xcv":  (("rdq_bmul_xcv*.v", "rdq_bmul_xsm.v", "rdq_bmul_xd2b.v", "rdq_bmul_xb2d.v"), 8,
+             "units/xcv/test_xcv_random"),
 }
 
 # Files whose faults another module exercises better than the unit default
@@ -329,8 +333,13 @@ def main():
                           FILE_TESTS.get(path.name, test)])
             next_id += 1
 
+    # An existing table keeps its own header, which may note removed rows.
+    header = HEADER
+    if TABLE.exists():
+        lines = TABLE.read_text().splitlines(keepends=True)
+        header = "".join(line for line in lines if line.startswith("#"))
     with TABLE.open("w") as handle:
-        handle.write(HEADER)
+        handle.write(header)
         for row in rows + added:
             handle.write("\t".join(row) + "\n")
     print(f"{len(added)} rows added to {TABLE.relative_to(ROOT)}")
