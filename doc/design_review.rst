@@ -18,7 +18,8 @@ results through the pipeline and of the memory queue interface. Row R9 was
 found while that change was brought up at the top level. Rows R10 to R14 were
 found in a fourth review, of the change that drives the retire port from a
 report register behind the report queue. Row R15 is a case that the fix of
-row R14 left open.
+row R14 left open. Rows X1 to X5 were found in a review of the plan for the
+conversions between the decimal and binary formats, before that work began.
 
 .. list-table::
    :header-rows: 1
@@ -293,3 +294,62 @@ row R14 left open.
        ``MUL``, also behind a cancelled one.
      - ``test_top_review`` (``test_dmul_next_dmul``,
        ``test_cancelled_dmul_next_dmul``)
+   * - X1
+     - Decimal128 15E-1 to binary128 has a 4-bit coefficient and a 147-bit
+       5^63. With both unnormalized, the product's leading one moves over
+       260 bit positions, and after 23 iterations it has left the
+       accumulator through the low adder, so the window had no fixed place.
+     - wrong result
+     - The coefficient is normalized after its conversion, and the table
+       holds F(a) and 5^b left-aligned with their exponents, so the leading
+       one of N x S lies at product bit 513, 514 or 515. The window and the
+       tested bits come from the kept product bits 262 and up, all resolved.
+     - unit bench ``test_xcv_lengths`` (``test_decimal_lengths_every_row``,
+       ``test_binary_sources_every_row``, ``test_subnormal_widths``) and
+       ``test_top_xcv`` (``test_xcv_coefficient_lengths``,
+       ``test_xcv_subnormal_sources``)
+   * - X2
+     - With F(-1) rounded down, 15E-1 to binary128 gives 1.4999...9, so RTZ
+       returns 1.5 - 2^-112 and every attribute raises inexact, and 0.5 or
+       2.25 trap when inexact is enabled. Binary128 1E40 to decimal128 gives
+       99...9 with a fraction of ones.
+     - wrong result
+     - The bits from below the round position down to a floor 248 bits
+       below the leading one are tested for a run of zeros or ones, and a
+       match forces guard and sticky to the exact pattern, adding one unit
+       for ones. For a decimal destination the test covers the whole
+       fraction of y, which is stricter than the plan's round position. The
+       worst-case search (``make xcv-search``) shows that no other source
+       leaves such a run, with at least 13.52 bits of margin.
+     - unit benches ``test_xcv_tables`` (``test_exact_cases``) and
+       ``test_xcv_cases`` (``test_hard_cases``), and
+       ``test_top_xcv`` (``test_xcv_exact_values``, with the inexact trap
+       enabled, and ``test_xcv_hard_cases``)
+   * - X3
+     - Binary128 15.0 to decimal128 with k = floor(3 log10 2) - 35 gives
+       1.5 x 10^36, 37 digits and 121 bits, beyond a 120-bit converter and
+       the 36-digit window.
+     - wrong result
+     - k = floor(e2 log10 2) - P, one larger, so the integer part of y has
+       P + 1 or P + 2 digits, at most 118 bits and 36 digits.
+     - ``test_top_xcv`` (``test_xcv_decade_boundaries``) and unit bench
+       ``test_xcv_lengths`` (``test_binary_sources_every_row``)
+   * - X4
+     - Binary64 0x1.3c0c9d9d3458bp+0 through decimal64 gives
+       1.234567500000000 and then 1.234568 in decimal32, where 1.234567 is
+       correct. 0x1.000008637bd06p+0 fails the other way.
+     - wrong result
+     - Decimal32 is a direct destination, rounded once at 7 digits with
+       decimal32 limits (``CVTD32``).
+     - ``test_top_xcv`` (``test_xcv_double_rounding``, and binary64 and
+       binary128 to decimal32 in ``test_xcv_random``)
+   * - X5
+     - A conversion holds one of the 16 completion buffer entries, so only
+       15 younger operations complete behind it, and independent adds stall
+       from the sixteenth until it commits.
+     - throughput stated wrongly
+     - The specification states that a conversion is never committed early,
+       and the stalls behind it are counted as throughput. With the
+       specification's latencies (42 and 46, not the plan's 41) the stall
+       lasts until the conversion's result is written.
+     - ``test_top_xcv`` (``test_xcv_issue_behind``)
