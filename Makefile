@@ -107,8 +107,8 @@ lint-xtab:
 # ----------------------------------------------------------------------------
 # Conversion table and worst-case search
 # ----------------------------------------------------------------------------
-# The search does not run in CI. It rewrites its results and the directed
-# case files.
+# The search does not run in CI. It takes about six minutes on two processes
+# and rewrites its results and the directed case files.
 XCV_GEN         := rtl/gen/rdq_xcv_tables.py
 XCV_TABLE       := rtl/rdq_bmul_xtab.v
 XCV_SEARCH      := rtl/gen/rdq_xcv_search.py
@@ -315,7 +315,7 @@ elab:
 # Units whose own tests pass run their rows of dv/mutants/mutants.tsv, each
 # applied to a copy of the tree. Every row is a job of its own, and the
 # summary fails on any row without a kill or a waiver.
-MUTANT_UNITS    ?= iss rf unp aln add rnd pak bmul dmul ddiv bdiv
+MUTANT_UNITS    ?= iss rf unp aln add rnd pak bmul dmul ddiv bdiv xcv
 MUTANT_TABLE    := dv/mutants/mutants.tsv
 MUTANT_DIR      := $(BUILD)/mutants
 MUTANT_TIMEOUT  ?= 1500
