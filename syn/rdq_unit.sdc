@@ -208,9 +208,9 @@ set port_budgets {
         "completion buffer early-commit state"
 }
 
-# Parts of rdq_iss, which are placed and routed apart. syn/iss_budgets.tcl
-# writes these rows from a synthesis of rdq_iss that keeps its submodules,
-# so they are not edited by hand.
+# Parts of rdq_iss and rdq_bmul, which are placed and routed apart.
+# syn/part_budgets.tcl writes the rows of each unit from a synthesis of the
+# unit that keeps its parts, so they are not edited by hand.
 set iss_part_budgets {
     rdq_iss_cb   in  {logic 1010} {cb_alloc}                     "driven by port iss_obs_is_fire, u_is"
     rdq_iss_cb   in  {logic 610}  {cb_alloc_div}                 "driven by u_dec"
@@ -554,7 +554,62 @@ set iss_part_budgets {
     rdq_iss_cr   in  {logic 600}  {cr_write_value}               "driven by u_cb"
     rdq_iss_cr   in  {flop}       {rst_n}                        "reset synchronizer flop"
 }
-set port_budgets [concat $port_budgets $iss_part_budgets]
+set bmul_part_budgets {
+    rdq_bmul_arr in  {logic 330}  {arr_acc_carry}                "driven by rdq_bmul"
+    rdq_bmul_arr in  {logic 280}  {arr_acc_sum}                  "driven by rdq_bmul"
+    rdq_bmul_arr out {logic 80}   {arr_low}                      "taken by rdq_bmul, u_fma"
+    rdq_bmul_arr in  {logic 270}  {arr_low_cin}                  "driven by rdq_bmul"
+    rdq_bmul_arr out {logic 460}  {arr_low_cout}                 "taken by rdq_bmul"
+    rdq_bmul_arr in  {logic 350}  {arr_mcand}                    "driven by rdq_bmul"
+    rdq_bmul_arr out {logic 720}  {arr_next_carry}               "taken by rdq_bmul"
+    rdq_bmul_arr out {logic 710}  {arr_next_sum}                 "taken by rdq_bmul"
+    rdq_bmul_arr in  {logic 360}  {arr_sel_neg}                  "driven by rdq_bmul"
+    rdq_bmul_arr in  {logic 580}  {arr_sel_one}                  "driven by rdq_bmul"
+    rdq_bmul_arr in  {logic 650}  {arr_sel_two}                  "driven by rdq_bmul"
+    rdq_bmul_fma in  {logic 150}  {fma_class0_e2}                "driven by port unp0_class_e2[2]"
+    rdq_bmul_fma in  {logic 150}  {fma_class1_e2}                "driven by port unp1_class_e2[2]"
+    rdq_bmul_fma in  {logic 150}  {fma_class2_e2}                "driven by port unp2_class_e2[2]"
+    rdq_bmul_fma out {logic 390}  {fma_done}                     "taken by rdq_bmul"
+    rdq_bmul_fma out {logic 110}  {fma_exp}                      "taken by rdq_bmul"
+    rdq_bmul_fma in  {logic 400}  {fma_load}                     "driven by rdq_bmul"
+    rdq_bmul_fma in  {logic 150}  {fma_nexp0_e2}                 "driven by port unp0_nexp_e2[15]"
+    rdq_bmul_fma in  {logic 150}  {fma_nexp1_e2}                 "driven by port unp1_nexp_e2[15]"
+    rdq_bmul_fma in  {logic 150}  {fma_nexp2_e2}                 "driven by port unp2_nexp_e2[15]"
+    rdq_bmul_fma in  {logic 150}  {fma_nsig2_e2}                 "driven by port unp2_nsig_e2[112]"
+    rdq_bmul_fma in  {logic 2190} {fma_product}                  "driven by rdq_bmul"
+    rdq_bmul_fma in  {logic 150}  {fma_rm_e2}                    "driven by port iss_rm_e2[2]"
+    rdq_bmul_fma out {logic 60}   {fma_sign}                     "taken by rdq_bmul"
+    rdq_bmul_fma in  {logic 150}  {fma_sign0_e2}                 "driven by port unp0_sign_e2"
+    rdq_bmul_fma in  {logic 150}  {fma_sign1_e2}                 "driven by port unp1_sign_e2"
+    rdq_bmul_fma in  {logic 150}  {fma_sign2_e2}                 "driven by port unp2_sign_e2"
+    rdq_bmul_fma out {logic 100}  {fma_spec}                     "taken by rdq_bmul"
+    rdq_bmul_fma out {logic 120}  {fma_spec_class}               "taken by rdq_bmul"
+    rdq_bmul_fma out {logic 110}  {fma_spec_flags}               "taken by rdq_bmul"
+    rdq_bmul_fma out {logic 150}  {fma_spec_sign}                "taken by rdq_bmul"
+    rdq_bmul_fma in  {logic 910}  {fma_start_e2}                 "driven by rdq_bmul"
+    rdq_bmul_fma out {logic 110}  {fma_sticky}                   "taken by rdq_bmul"
+    rdq_bmul_fma out {logic 120}  {fma_win}                      "taken by rdq_bmul"
+    rdq_bmul_fma in  {logic 800}  {iss_flush}                    "driven by port iss_flush"
+    rdq_bmul_fma in  {flop}       {rst_n}                        "reset synchronizer flop"
+    rdq_bmul_cvt in  {logic 150}  {cvt_class_e2}                 "driven by port unp0_class_e2[2]"
+    rdq_bmul_cvt in  {logic 150}  {cvt_coef_e2}                  "driven by port unp0_coef_e2[135]"
+    rdq_bmul_cvt out {logic 60}   {cvt_exp}                      "taken by rdq_bmul"
+    rdq_bmul_cvt in  {logic 150}  {cvt_exp_e2}                   "driven by port unp0_exp_e2[15]"
+    rdq_bmul_cvt in  {logic 150}  {cvt_format_e2}                "driven by port iss_format_e2[2]"
+    rdq_bmul_cvt in  {logic 150}  {cvt_host_e2}                  "driven by port iss_host_e2[63]"
+    rdq_bmul_cvt in  {logic 150}  {cvt_opcode_e2}                "driven by port iss_opcode_e2[5]"
+    rdq_bmul_cvt out {logic 100}  {cvt_sign}                     "taken by rdq_bmul"
+    rdq_bmul_cvt in  {logic 150}  {cvt_sign_e2}                  "driven by port unp0_sign_e2"
+    rdq_bmul_cvt out {logic 60}   {cvt_spec}                     "taken by rdq_bmul"
+    rdq_bmul_cvt out {logic 60}   {cvt_spec_class}               "taken by rdq_bmul"
+    rdq_bmul_cvt out {logic 40}   {cvt_spec_flags}               "taken by rdq_bmul"
+    rdq_bmul_cvt out {logic 140}  {cvt_spec_sign}                "taken by rdq_bmul"
+    rdq_bmul_cvt in  {logic 970}  {cvt_start_e2}                 "driven by rdq_bmul"
+    rdq_bmul_cvt in  {logic 200}  {cvt_step}                     "driven by rdq_bmul"
+    rdq_bmul_cvt out {logic 80}   {cvt_sticky}                   "taken by rdq_bmul"
+    rdq_bmul_cvt out {logic 140}  {cvt_win}                      "taken by rdq_bmul"
+}
+set port_budgets [concat $port_budgets $iss_part_budgets $bmul_part_budgets]
 
 # ----------------------------------------------------------------------------
 # Apply

@@ -1,37 +1,46 @@
 # ============================================================================
-# iss_budgets.tcl : port budgets of the issue unit's parts
+# part_budgets.tcl : port budgets of the parts of a unit
 # ============================================================================
-# Run in OpenSTA on a netlist of rdq_iss whose submodules were kept with
-# their ports: sta -exit syn/iss_budgets.tcl, with LIBS, NETLIST and SDC in
-# the environment. The rows between the part markers of SDC are replaced.
+# Run in OpenSTA on a netlist of UNIT whose parts were kept with their
+# ports: sta -exit syn/part_budgets.tcl, with LIBS, NETLIST, SDC, UNIT and
+# PARTS (module names) in the environment. The rows between the markers of
+# the unit's parts in SDC are replaced.
 
 # ----------------------------------------------------------------------------
 # Design
 # ----------------------------------------------------------------------------
+set unit $::env(UNIT)
 foreach library $::env(LIBS) {
     read_liberty $library
 }
 read_verilog $::env(NETLIST)
-link_design rdq_iss
-set ::env(DESIGN_NAME) rdq_iss
+link_design $unit
+set ::env(DESIGN_NAME) $unit
 read_sdc $::env(SDC)
 
 # Pin properties read stale times until a search has run.
 find_timing_paths -path_delay min_max
 
 set cycle [expr {2353 - 60}]
-set parts {
-    u_cb   rdq_iss_cb
-    u_rq   rdq_iss_rq
-    u_ctl  rdq_iss_ctl
-    u_sb   rdq_iss_sb
-    u_iq   rdq_iss_iq
-    u_is   rdq_iss_is
-    u_cm   rdq_iss_cm
-    u_slot rdq_iss_slot
-    u_div  rdq_iss_div
-    u_dec  rdq_iss_dec
-    u_cr   rdq_iss_cr
+
+# Instances of each part in the unit. A part may be placed more than once,
+# and its rows then take the worst time over its instances.
+set parts {}
+array set part_of {}
+foreach module $::env(PARTS) {
+    set instances {}
+    foreach cell [get_cells *] {
+        if {[get_property $cell ref_name] eq $module} {
+            lappend instances [get_name $cell]
+        }
+    }
+    if {[llength $instances] == 0} {
+        error "$unit has no instance of $module"
+    }
+    foreach instance $instances {
+        set part_of($instance) $module
+    }
+    lappend parts $module $instances
 }
 
 # ----------------------------------------------------------------------------
@@ -52,10 +61,12 @@ proc pin_time {pin property} {
 }
 
 proc owner {name} {
-    if {[regexp {^(u_[a-z]+)/} $name -> instance]} {
-        return $instance
+    global part_of unit
+    set first [lindex [split $name /] 0]
+    if {[string first / $name] > 0 && [info exists part_of($first)]} {
+        return $first
     }
-    return rdq_iss
+    return $unit
 }
 
 # Leaf pins behind a pin of the parent: the pin itself, or the loads of
@@ -105,7 +116,7 @@ proc leaf_loads_inside {pin} {
     return [get_pins -quiet -of_objects $inside -filter "direction == input"]
 }
 
-# Arrival and slack at a load pin or at an output port of rdq_iss, whose
+# Arrival and slack at a load pin or at an output port of the unit, whose
 # times are read from the worst path to it.
 proc load_times {load is_port} {
     if {$is_port} {
@@ -164,41 +175,47 @@ proc round_up {value} {
 }
 
 set rows {}
-foreach {instance module} $parts {
+set module_width 0
+foreach {module instances} $parts {
+    set module_width [expr {max($module_width, [string length $module])}]
+}
+foreach {module instances} $parts {
     array unset group_time
     array unset group_reason
     array unset group_direction
-    foreach pin [get_pins $instance/*] {
-        set name [lindex [split [get_full_name $pin] /] end]
-        regsub {\[[0-9]+\]$} $name "" base
-        if {$base eq "clk"} {
-            continue
-        }
-        set direction [get_property $pin direction]
-        set group_direction($base) $direction
-        if {$base eq "rst_n"} {
-            set group_time($base) flop
-            set group_reason($base) "reset synchronizer flop"
-            continue
-        }
-        if {$direction eq "input"} {
-            lassign [input_arrival $pin $instance] arrival from
-            if {$arrival eq ""} {
+    foreach instance $instances {
+        foreach pin [get_pins $instance/*] {
+            set name [lindex [split [get_full_name $pin] /] end]
+            regsub {\[[0-9]+\]$} $name "" base
+            if {$base eq "clk"} {
                 continue
             }
-            if {![info exists group_time($base)] || $arrival > $group_time($base)} {
-                set group_time($base) $arrival
-                set group_reason($base) "driven by [join $from {, }]"
-            }
-        } else {
-            lassign [output_required $pin $instance] required takers
-            if {$required eq ""} {
+            set direction [get_property $pin direction]
+            set group_direction($base) $direction
+            if {$base eq "rst_n"} {
+                set group_time($base) flop
+                set group_reason($base) "reset synchronizer flop"
                 continue
             }
-            set budget [expr {$cycle - $required}]
-            if {![info exists group_time($base)] || $budget > $group_time($base)} {
-                set group_time($base) $budget
-                set group_reason($base) "taken by [join $takers {, }]"
+            if {$direction eq "input"} {
+                lassign [input_arrival $pin $instance] arrival from
+                if {$arrival eq ""} {
+                    continue
+                }
+                if {![info exists group_time($base)] || $arrival > $group_time($base)} {
+                    set group_time($base) $arrival
+                    set group_reason($base) "driven by [join $from {, }]"
+                }
+            } else {
+                lassign [output_required $pin $instance] required takers
+                if {$required eq ""} {
+                    continue
+                }
+                set budget [expr {$cycle - $required}]
+                if {![info exists group_time($base)] || $budget > $group_time($base)} {
+                    set group_time($base) $budget
+                    set group_reason($base) "taken by [join $takers {, }]"
+                }
             }
         }
     }
@@ -206,7 +223,7 @@ foreach {instance module} $parts {
         set direction [expr {$group_direction($base) eq "input" ? "in" : "out"}]
         if {![info exists group_time($base)]} {
             set kind flop
-            set reason [expr {$direction eq "in" ? "constant or undriven in rdq_iss" : "read by nothing in rdq_iss"}]
+            set reason [expr {$direction eq "in" ? "constant or undriven in $unit" : "read by nothing in $unit"}]
         } elseif {$group_time($base) eq "flop"} {
             set kind flop
             set reason $group_reason($base)
@@ -214,7 +231,7 @@ foreach {instance module} $parts {
             set kind [list logic [round_up [expr {max($group_time($base), 0)}]]]
             set reason $group_reason($base)
         }
-        lappend rows [format "    %-12s %-3s %-12s %-30s \"%s\"" $module $direction \
+        lappend rows [format "    %-*s %-3s %-12s %-30s \"%s\"" $module_width $module $direction \
             "{$kind}" "{$base}" $reason]
     }
 }
@@ -222,7 +239,10 @@ foreach {instance module} $parts {
 # ----------------------------------------------------------------------------
 # Splice into the constraints
 # ----------------------------------------------------------------------------
-set begin_marker "set iss_part_budgets \{"
+# The block of the unit is named after it without its prefix, for example
+# bmul_part_budgets for rdq_bmul.
+regsub {^rdq_} $unit "" short_name
+set begin_marker "set ${short_name}_part_budgets \{"
 set end_marker "\}"
 set channel [open $::env(SDC) r]
 set lines [split [read $channel] "\n"]
@@ -233,10 +253,10 @@ if {$first < 0} {
 }
 set last [lsearch -exact -start $first $lines $end_marker]
 if {$last < 0} {
-    error "$::env(SDC) has no end of the part budgets"
+    error "$::env(SDC) has no end of the part budgets of $unit"
 }
 set lines [concat [lrange $lines 0 $first] $rows [lrange $lines $last end]]
 set channel [open $::env(SDC) w]
 puts -nonewline $channel [join $lines "\n"]
 close $channel
-puts "[llength $rows] rows of part budgets written to $::env(SDC)"
+puts "[llength $rows] rows of part budgets of $unit written to $::env(SDC)"
