@@ -5,13 +5,12 @@
 # ----------------------------------------------------------------------------
 # Settings
 # ----------------------------------------------------------------------------
-# One check per layout run. rdq_iss is laid out as its submodules, so
-# UNIT=rdq_iss checks each of them against the issue unit's list.
-EQ_ISS_PARTS  := rdq_iss_cb rdq_iss_rq rdq_iss_ctl rdq_iss_sb rdq_iss_iq rdq_iss_is rdq_iss_cm \
-                 rdq_iss_slot rdq_iss_div rdq_iss_dec rdq_iss_cr
-EQ_ALL_RUNS   := $(EQ_ISS_PARTS) rdq_rf rdq_unp rdq_aln rdq_add rdq_rnd rdq_pak \
-                 rdq_bmul rdq_dmul rdq_div
-EQ_RUNS        = $(if $(UNIT),$(if $(filter rdq_iss,$(UNIT)),$(EQ_ISS_PARTS),$(UNIT)),$(EQ_ALL_RUNS))
+# One check per layout run. A unit that is laid out as its parts
+# (PNR_PARTS_<unit> in pnr.mk) is checked as those parts, each against the
+# unit's list, and UNIT=<unit> checks them all. The run of such a whole unit
+# is checked only when named in EQ_RUNS.
+eq_runs_of     = $(foreach unit,$(1),$(or $(PNR_PARTS_$(unit)),$(unit)))
+EQ_RUNS        = $(call eq_runs_of,$(or $(UNIT),$(PNR_UNITS)))
 
 # In the paths below % stands for the run. The hints are the inner stages of
 # the synthesis that fed the router, else those of synth-unit run with
@@ -36,7 +35,7 @@ EQ_JOBS       ?= 2
 EQ_RESULTS     = $(foreach run,$(EQ_RUNS),$(EQ_DIR)/$(run)/result.txt)
 
 eq_path        = $(subst %,$(2),$(1))
-eq_list        = $(call eq_path,$(EQ_LIST),$(if $(filter $(EQ_ISS_PARTS),$(1)),rdq_iss,$(1)))
+eq_list        = $(call eq_path,$(EQ_LIST),$(or $(call pnr_owner,$(1)),$(1)))
 eq_hints       = $(or $(firstword $(patsubst %/hints.lec,%,$(wildcard \
                  $(call eq_path,$(PNR_HINTS),$(1))/hints.lec \
                  $(call eq_path,$(EQ_OWN_HINTS),$(1))/hints.lec))),-)

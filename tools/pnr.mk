@@ -5,18 +5,28 @@
 # ----------------------------------------------------------------------------
 # Runs
 # ----------------------------------------------------------------------------
-# rdq_iss passes 40,000 cells, so its submodules are placed and routed
-# apart, and UNIT=rdq_iss runs them all. Every other unit is one run.
-PNR_ISS_PARTS := rdq_iss_cb rdq_iss_rq rdq_iss_ctl rdq_iss_is rdq_iss_cm \
-                 rdq_iss_sb rdq_iss_iq rdq_iss_slot rdq_iss_div rdq_iss_dec \
-                 rdq_iss_cr
-PNR_ALL_RUNS  := $(PNR_ISS_PARTS) rdq_rf rdq_unp rdq_aln rdq_add rdq_rnd rdq_pak \
-                 rdq_bmul rdq_dmul rdq_div
-PNR_RUNS      := $(if $(UNIT),$(if $(filter rdq_iss,$(UNIT)),$(PNR_ISS_PARTS),$(UNIT)),$(PNR_ALL_RUNS))
+# A unit that passes 40,000 cells is placed and routed as its parts, each
+# listed by module name, and a run of the whole unit checks the logic
+# between them. UNIT=<unit> runs the parts and that check. Every other
+# unit is one run.
+PNR_UNITS          := rdq_iss rdq_rf rdq_unp rdq_aln rdq_add rdq_rnd rdq_pak \
+                      rdq_bmul rdq_dmul rdq_div
+PNR_PARTS_rdq_iss  := rdq_iss_cb rdq_iss_rq rdq_iss_ctl rdq_iss_sb rdq_iss_iq \
+                      rdq_iss_is rdq_iss_cm rdq_iss_slot rdq_iss_div rdq_iss_dec \
+                      rdq_iss_cr
+PNR_PARTS_rdq_bmul := rdq_bmul_arr rdq_bmul_fma rdq_bmul_cvt
 
-# File list of a run: rtl/<unit>.f, or that of rdq_iss for its parts.
-# PNR_LIST_<run> overrides it, for example with a list in the build folder.
-pnr_list = $(or $(PNR_LIST_$(1)),$(if $(filter rdq_iss_%,$(1)),rtl/rdq_iss.f,rtl/$(1).f))
+PNR_SPLIT_UNITS := $(foreach unit,$(PNR_UNITS),$(if $(PNR_PARTS_$(unit)),$(unit)))
+pnr_runs_of     = $(foreach unit,$(1),$(PNR_PARTS_$(unit)) $(unit))
+PNR_RUNS        := $(call pnr_runs_of,$(or $(UNIT),$(PNR_UNITS)))
+
+# Unit of a part, empty for a unit
+pnr_owner = $(firstword $(foreach unit,$(PNR_SPLIT_UNITS),$(if $(filter $(1),$(PNR_PARTS_$(unit))),$(unit))))
+
+# File list of a run: rtl/<unit>.f, that of its unit for a part.
+# PNR_LIST_<run> overrides it, for example with a list in the build folder,
+# and PNR_LIST_<unit> serves its parts as well.
+pnr_list = $(or $(PNR_LIST_$(1)),$(PNR_LIST_$(call pnr_owner,$(1))),rtl/$(or $(call pnr_owner,$(1)),$(1)).f)
 
 # ----------------------------------------------------------------------------
 # Settings
@@ -25,6 +35,7 @@ PNR_DIR        = $(or $(BUILD),build)/pnr
 PNR_CONFIG    := syn/config.mk
 PNR_SDC       := syn/rdq_unit.sdc
 PNR_REPORT    := syn/pnr_report.py
+PNR_BUDGETS   := syn/part_budgets.tcl
 PNR_TOOL      := laypnr
 PNR_CORES     ?= 2
 PNR_JOBS      ?= 2
@@ -108,33 +119,41 @@ pnr-report:
 	$(PYTHON) $(PNR_REPORT) --build $(PNR_DIR) $(PNR_RUNS)
 
 # ----------------------------------------------------------------------------
-# Budgets of the issue unit's parts
+# Budgets of the parts
 # ----------------------------------------------------------------------------
-# gatesyn keeps the parts of rdq_iss with the ports of their text, and
-# OpenSTA measures the times at those ports with the budgets of rdq_iss.
-# The rows are written into syn/rdq_unit.sdc.
-PNR_BUDGET_DIR = $(PNR_DIR)/rdq_iss_budgets
+# gatesyn keeps the parts of the unit with the ports of their text, and
+# OpenSTA measures the times at those ports with the budgets of the unit.
+# The rows are written into syn/rdq_unit.sdc, one unit after the other
+# because they share the file. UNIT picks the units, else all of them.
+PNR_BUDGET_UNITS = $(if $(UNIT),$(filter $(PNR_SPLIT_UNITS),$(UNIT)),$(PNR_SPLIT_UNITS))
+
+define pnr_budget_run
+	@test -f $(call pnr_list,$(1)) || \
+	    { echo "$(call pnr_list,$(1)) is missing: give PNR_LIST_$(1)=FILE"; exit 1; }
+	rm -rf $(PNR_DIR)/$(1)_budgets
+	mkdir -p $(PNR_DIR)/$(1)_budgets
+	status=0; \
+	DESIGN_NAME=$(1) timeout $(SYNTH_TIMEOUT) $(SYNTH_TOOL) $(SYNTH_SCRIPT) \
+	    -top $(1) -out $(PNR_DIR)/$(1)_budgets -sdc $(PNR_SDC) \
+	    -libs "$(SYNTH_LIBS)" -lefs "$(SYNTH_LEFS)" -wire_rc $(SYNTH_WIRE_RC) \
+	    -dont_use "$(SYNTH_DONT_USE)" -tie_high "$(SYNTH_TIE_HIGH)" -tie_low "$(SYNTH_TIE_LOW)" \
+	    -threads $(PNR_CORES) -effort $(SYNTH_EFFORT) -goal $(SYNTH_GOAL) \
+	    -keep "$(PNR_PARTS_$(1))" -keep_mode -ports \
+	    -f $(call pnr_list,$(1)) > $(PNR_DIR)/$(1)_budgets/synth.log 2>&1 || status=$$?; \
+	test -s $(PNR_DIR)/$(1)_budgets/$(1).v || \
+	    { echo "synthesis of $(1) gave no netlist, see $(PNR_DIR)/$(1)_budgets/synth.log"; exit 1; }; \
+	if [ $$status -ne 0 ]; then echo "synthesis of $(1) ended with $$status, budgets are still measured"; fi
+	UNIT=$(1) PARTS="$(PNR_PARTS_$(1))" LIBS="$(SYNTH_LIBS)" \
+	    NETLIST=$(PNR_DIR)/$(1)_budgets/$(1).v SDC=$(PNR_SDC) \
+	    sta -no_splash -exit $(PNR_BUDGETS) > $(PNR_DIR)/$(1)_budgets/budgets.log 2>&1 || \
+	    { echo "the budget measure of $(1) failed, see $(PNR_DIR)/$(1)_budgets/budgets.log"; exit 1; }
+	tail -1 $(PNR_DIR)/$(1)_budgets/budgets.log
+
+endef
 
 .PHONY: pnr-budgets
 
 pnr-budgets:
 	@command -v sta >/dev/null || { echo "sta is not installed, so the budgets cannot be measured"; exit 1; }
-	@test -f $(call pnr_list,rdq_iss) || \
-	    { echo "$(call pnr_list,rdq_iss) is missing: give PNR_LIST_rdq_iss=FILE"; exit 1; }
-	rm -rf $(PNR_BUDGET_DIR)
-	mkdir -p $(PNR_BUDGET_DIR)
-	status=0; \
-	DESIGN_NAME=rdq_iss timeout $(SYNTH_TIMEOUT) $(SYNTH_TOOL) $(SYNTH_SCRIPT) \
-	    -top rdq_iss -out $(PNR_BUDGET_DIR) -sdc $(PNR_SDC) \
-	    -libs "$(SYNTH_LIBS)" -lefs "$(SYNTH_LEFS)" -wire_rc $(SYNTH_WIRE_RC) \
-	    -dont_use "$(SYNTH_DONT_USE)" -tie_high "$(SYNTH_TIE_HIGH)" -tie_low "$(SYNTH_TIE_LOW)" \
-	    -threads $(PNR_CORES) -effort $(SYNTH_EFFORT) -goal $(SYNTH_GOAL) \
-	    -keep "$(PNR_ISS_PARTS)" -keep_mode -ports \
-	    -f $(call pnr_list,rdq_iss) > $(PNR_BUDGET_DIR)/synth.log 2>&1 || status=$$?; \
-	test -s $(PNR_BUDGET_DIR)/rdq_iss.v || \
-	    { echo "synthesis of rdq_iss gave no netlist, see $(PNR_BUDGET_DIR)/synth.log"; exit 1; }; \
-	if [ $$status -ne 0 ]; then echo "synthesis of rdq_iss ended with $$status, budgets are still measured"; fi
-	LIBS="$(SYNTH_LIBS)" NETLIST=$(PNR_BUDGET_DIR)/rdq_iss.v SDC=$(PNR_SDC) \
-	    sta -no_splash -exit syn/iss_budgets.tcl > $(PNR_BUDGET_DIR)/budgets.log 2>&1 || \
-	    { echo "the budget measure failed, see $(PNR_BUDGET_DIR)/budgets.log"; exit 1; }
-	tail -1 $(PNR_BUDGET_DIR)/budgets.log
+	@$(if $(PNR_BUDGET_UNITS),,echo "$(UNIT) is placed as one run and has no part budgets"; exit 1)
+	$(foreach unit,$(PNR_BUDGET_UNITS),$(call pnr_budget_run,$(unit)))
