@@ -88,8 +88,8 @@ that measured it. Timing figures are for ASAP7 at 2353 ps (425 MHz).
 | Top-level, unit and model tests               | all pass        | 471 passed, 0 failed, no known failure listed (149 model, the unit benches and the top-level modules) | test |
 | Seed sweep, 20 seeds                          | no mismatch, spread 0 | 360 tests, 849,527 operations, 0 mismatches, spread 0 for every class | sweep |
 | Clock, full design synthesized                | 425 MHz         | met by the layout estimate (27.3 ps), 172,361 cells; -194.2 ps before buffer repair (known issues) | synth |
-| Clock, placed and routed per unit             | 425 MHz, WC and BC, setup and hold | 21 of 21 runs pass; every net routed, 0 router violations, no negative setup or hold slack at WC or BC | pnr |
-| Routed netlists equal to the RTL              | every run       | 20 of 20 routed runs proved equal, unknown values free in every run (the nine units, `rdq_iss` as its eleven parts) | pnr-equiv |
+| Clock, placed and routed per unit             | 425 MHz, WC and BC, setup and hold | 23 of 24 runs pass; every net routed, 0 router violations; `rdq_bmul_fma` misses setup at WC by 7.2 ps (known issues) | pnr |
+| Routed netlists equal to the RTL              | every run       | 22 of 22 routed runs proved equal, unknown values free in every run (eight units, `rdq_iss` as its eleven parts, `rdq_bmul` as its three) | pnr-equiv |
 | Synthesized top, one mixed top-level test     | passes          | passes (`test_random_mixed`, 165 operations, 0 mismatches) | gls |
 | Synthesized top from X, control outputs after reset | all known | all known in each of the 64 cycles after reset (`test_top_xstart` on the netlist)                                  | gls         |
 | Line and branch coverage, top-level tests     | 90 %            | 99.9 % lines (2,453 of 2,456), 99.9 % branches (1,151 of 1,152) | coverage |
@@ -137,8 +137,11 @@ that corner's clock tree latency in hold repair and in the final report.
 Port delays come from the stage that drives or takes each port at the top
 and are listed in `syn/rdq_unit.sdc`. `rdq_iss` passes 40,000 cells, so its
 eleven submodules run apart, and a run of the whole unit serves as a check of
-its own glue logic. The figures below are slack in ps from `make pnr` on the
-release RTL, and the wall time of each run with 2 threads.
+its own glue logic. `rdq_bmul` runs the same way as its array, FMA and
+conversion submodules. The budgets of the submodules' ports are measured
+from a synthesis of their unit by `make pnr-budgets`. The figures below are
+slack in ps from `make pnr` on the release RTL, and the wall time of each run
+with 2 threads.
 
 | Run            | Synthesis cells | Routed cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Result | Wall time (s) |
 |----------------|-----------------|--------------|------------|----------|---------|----------|---------|-----|----------|--------|---------------|
@@ -159,10 +162,13 @@ release RTL, and the wall time of each run with 2 threads.
 | rdq_add        | 8,513           | 10,532       | 1,191.4    | 470.2    | 29.1    | 817.2    | 10.5    | 0   | 0        | pass   | 42            |
 | rdq_rnd        | 10,388          | 11,773       | 1,355.7    | 295.5    | 8.7     | 373.2    | 10.0    | 0   | 0        | pass   | 62            |
 | rdq_pak        | 699             | 1,013        | 93.1       | 308.7    | 82.1    | 1,093.0  | 44.6    | 0   | 0        | pass   | 26            |
-| rdq_bmul       | 27,896          | 29,863       | 3,723.7    | 274.2    | 39.1    | 475.9    | 13.5    | 0   | 0        | pass   | 93            |
+| rdq_bmul_arr   | 4,237           | 4,920        | 648.7      | 24.5     | 87.8    | 436.6    | 48.9    | 0   | 0        | pass   | 48            |
+| rdq_bmul_fma   | 16,190          | 17,430       | 2,110.8    | -7.2     | 23.8    | 22.2     | 14.6    | 0   | 0        | FAIL   | 129           |
+| rdq_bmul_cvt   | 4,976           | 5,434        | 587.1      | 156.1    | 45.1    | 924.4    | 16.8    | 0   | 0        | pass   | 63            |
 | rdq_dmul       | 15,953          | 17,427       | 2,202.3    | 435.0    | 25.2    | 518.0    | 14.5    | 0   | 0        | pass   | 65            |
 | rdq_div        | 22,298          | 24,197       | 3,110.1    | 215.8    | 38.1    | 418.6    | 15.6    | 0   | 0        | pass   | 149           |
 | rdq_iss, whole | 41,360          | 47,643       | 6,713.4    | 123.6    | 45.5    | 209.9    | 9.8     | 0   | 0        | pass   | 249           |
+| rdq_bmul, whole | 27,896         | 29,863       | 3,723.7    | 274.2    | 39.1    | 475.9    | 13.5    | 0   | 0        | pass   | 129           |
 
 ## Known issues
 
@@ -188,6 +194,17 @@ Timing and layout:
   the previous tree, whose `rdq_bmul` RTL is the same). The decimal
   divider's remainder digit path (`ddiv_rem_dig_it`) was also negative in
   some earlier runs (-33 to -94 ps in the full design).
+- `rdq_bmul_fma` misses setup at WC by 7.2 ps (total -1,216.7 ps, `make pnr
+  UNIT=rdq_bmul`), from the input `fma_product[105]` to
+  `fma_f1_pfield[106]` through an input buffer and one AO21. The product of
+  the last iteration passes the array and the resolve adder of `rdq_bmul`
+  in the same cycle, so its budget is an arrival of 2190 ps plus 50 ps of
+  wire, which leaves 53 ps in the part. The path starts at `bmul_take_e2`
+  in the unit (44 levels in its synthesis). The run of the whole `rdq_bmul`
+  meets setup with 274.2 ps to spare. The part budgets take the latest
+  arrival and the earliest required time of each port from the unit's
+  synthesis before buffer repair, and add the 50 ps of wire at both ends
+  of a part, so a path that crosses two parts is charged that wire twice.
 - Hold uncertainty in `syn/rdq_unit.sdc` is 20 ps against 60 ps for setup.
 - The full top is not placed or routed. The unit budgets assume 50 ps of
   wire between units, and the GDS of the units is not merged. DRC is the
