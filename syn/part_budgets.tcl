@@ -23,22 +23,37 @@ find_timing_paths -path_delay min_max
 
 set cycle [expr {2353 - 60}]
 
-# Instances of each part in the unit. A part may be placed more than once,
-# and its rows then take the worst time over its instances.
-set parts {}
+# Instances of each part, at any depth of the unit. A part may be placed
+# more than once, and its rows then take the worst time over its
+# instances. Below a part nothing is searched, because it was kept whole.
 array set part_of {}
+proc find_parts {cells} {
+    global part_of
+    set modules $::env(PARTS)
+    foreach cell $cells {
+        if {![get_property $cell is_hierarchical]} {
+            continue
+        }
+        set module [get_property $cell ref_name]
+        if {[lsearch -exact $modules $module] >= 0} {
+            set part_of([get_full_name $cell]) $module
+        } else {
+            find_parts [get_cells -quiet [get_full_name $cell]/*]
+        }
+    }
+}
+find_parts [get_cells *]
+
+set parts {}
 foreach module $::env(PARTS) {
     set instances {}
-    foreach cell [get_cells *] {
-        if {[get_property $cell ref_name] eq $module} {
-            lappend instances [get_name $cell]
+    foreach instance [lsort [array names part_of]] {
+        if {$part_of($instance) eq $module} {
+            lappend instances $instance
         }
     }
     if {[llength $instances] == 0} {
         error "$unit has no instance of $module"
-    }
-    foreach instance $instances {
-        set part_of($instance) $module
     }
     lappend parts $module $instances
 }
@@ -60,60 +75,90 @@ proc pin_time {pin property} {
     return $worst
 }
 
+# Innermost part that holds a leaf pin, else the instance of the leaf, else
+# the unit
 proc owner {name} {
     global part_of unit
-    set first [lindex [split $name /] 0]
-    if {[string first / $name] > 0 && [info exists part_of($first)]} {
-        return $first
+    set path [split $name /]
+    for {set depth [expr {[llength $path] - 2}]} {$depth > 0} {incr depth -1} {
+        set instance [join [lrange $path 0 [expr {$depth - 1}]] /]
+        if {[info exists part_of($instance)]} {
+            return $instance
+        }
+    }
+    if {[llength $path] > 2} {
+        return [join [lrange $path 0 end-2] /]
     }
     return $unit
 }
 
-# Leaf pins behind a pin of the parent: the pin itself, or the loads of
-# the net inside the part that a hierarchical pin leads to.
-proc leaf_loads {pin} {
-    if {![get_property $pin is_hierarchical]} {
-        return [list $pin]
+# Leaf pins and ports of the whole net that a net belongs to, through
+# every level of the hierarchy. A port's net inside an instance carries
+# the port's name, which leads up to the pin of the instance.
+proc flat_net {start} {
+    set leaves {}
+    set ports {}
+    array set seen {}
+    set queue [list $start]
+    while {[llength $queue] > 0} {
+        set net [lindex $queue 0]
+        set queue [lrange $queue 1 end]
+        set name [get_full_name $net]
+        if {[info exists seen($name)]} {
+            continue
+        }
+        set seen($name) 1
+        foreach pin [get_pins -quiet -of_objects $net] {
+            if {[get_property $pin is_hierarchical]} {
+                foreach inside [get_nets -quiet [get_full_name $pin]] {
+                    lappend queue $inside
+                }
+            } else {
+                lappend leaves $pin
+            }
+        }
+        set slash [string last / $name]
+        if {$slash < 0} {
+            foreach port [get_ports -quiet -of_objects $net] {
+                lappend ports $port
+            }
+        } else {
+            foreach up [get_pins -quiet $name] {
+                foreach outside [get_nets -quiet -of_objects $up] {
+                    lappend queue $outside
+                }
+            }
+        }
     }
-    set inside [get_nets -quiet [get_full_name $pin]]
-    if {[llength $inside] == 0} {
-        return {}
-    }
-    return [get_pins -quiet -of_objects $inside -filter "direction == input"]
+    return [list $leaves $ports]
 }
 
 # Latest arrival at an input of a part, taken at the loads inside it, and
-# the owner of its driver in the parent.
+# the owners of its drivers.
 proc input_arrival {pin instance} {
     set latest ""
-    foreach load [leaf_loads_inside $pin] {
-        set arrival [pin_time $load arrival_max]
-        if {$arrival ne "" && ($latest eq "" || $arrival > $latest)} {
-            set latest $arrival
-        }
-    }
     set from {}
-    set net [get_nets -quiet -of_objects $pin]
-    if {[llength $net] > 0} {
-        foreach driver [get_pins -quiet -of_objects $net -filter "direction == output"] {
-            set name [owner [get_full_name $driver]]
-            if {$name ne $instance} {
-                lappend from $name
-            }
-        }
-        foreach port [get_ports -quiet -of_objects $net] {
-            lappend from "port [get_full_name $port]"
-        }
-    }
-    return [list $latest [lsort -unique $from]]
-}
-
-proc leaf_loads_inside {pin} {
     set inside [get_nets -quiet [get_full_name $pin]]
     if {[llength $inside] == 0} {
-        return {}
+        return [list "" {}]
     }
-    return [get_pins -quiet -of_objects $inside -filter "direction == input"]
+    lassign [flat_net $inside] leaves ports
+    foreach leaf $leaves {
+        set name [owner [get_full_name $leaf]]
+        set direction [get_property $leaf direction]
+        if {$name eq $instance && $direction eq "input"} {
+            set arrival [pin_time $leaf arrival_max]
+            if {$arrival ne "" && ($latest eq "" || $arrival > $latest)} {
+                set latest $arrival
+            }
+        } elseif {$name ne $instance && $direction eq "output"} {
+            lappend from $name
+        }
+    }
+    foreach port $ports {
+        lappend from "port [get_full_name $port]"
+    }
+    return [list $latest [lsort -unique $from]]
 }
 
 # Arrival and slack at a load pin or at an output port of the unit, whose
@@ -138,17 +183,15 @@ proc output_required {pin instance} {
     if {[llength $net] == 0} {
         return [list "" {}]
     }
+    lassign [flat_net $net] leaves ports
     set loads {}
-    foreach load [get_pins -quiet -of_objects $net -filter "direction == input"] {
-        set taker [owner [get_full_name $load]]
-        if {$taker eq $instance} {
-            continue
-        }
-        foreach leaf [leaf_loads $load] {
+    foreach leaf $leaves {
+        set taker [owner [get_full_name $leaf]]
+        if {$taker ne $instance && [get_property $leaf direction] eq "input"} {
             lappend loads $leaf $taker
         }
     }
-    foreach port [get_ports -quiet -of_objects $net] {
+    foreach port $ports {
         lappend loads $port "port [get_full_name $port]"
     }
     foreach {load taker} $loads {
