@@ -14,10 +14,11 @@ PNR_UNITS          := rdq_iss rdq_rf rdq_unp rdq_aln rdq_add rdq_rnd rdq_pak \
 PNR_PARTS_rdq_iss  := rdq_iss_cb rdq_iss_rq rdq_iss_ctl rdq_iss_sb rdq_iss_iq \
                       rdq_iss_is rdq_iss_cm rdq_iss_slot rdq_iss_div rdq_iss_dec \
                       rdq_iss_cr
-PNR_PARTS_rdq_bmul := rdq_bmul_arr rdq_bmul_fma rdq_bmul_cvt
+PNR_PARTS_rdq_bmul := rdq_bmul_arr rdq_bmul_fma rdq_bmul_cvt rdq_bmul_xcv
 
 PNR_SPLIT_UNITS := $(foreach unit,$(PNR_UNITS),$(if $(PNR_PARTS_$(unit)),$(unit)))
-pnr_runs_of     = $(foreach unit,$(1),$(PNR_PARTS_$(unit)) $(unit))
+# The whole unit is the longest run of its group, so it starts first.
+pnr_runs_of     = $(foreach unit,$(1),$(unit) $(PNR_PARTS_$(unit)))
 PNR_RUNS        := $(call pnr_runs_of,$(or $(UNIT),$(PNR_UNITS)))
 
 # Unit of a part, empty for a unit
