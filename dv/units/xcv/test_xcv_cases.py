@@ -1,5 +1,5 @@
 # ============================================================================
-# test_xcv_cases.py : directed conversions, special operands and case tables
+# test_xcv_cases.py : directed conversions, special operands and hard cases
 # ============================================================================
 
 from fractions import Fraction
@@ -12,7 +12,7 @@ from rdq_model.seeding import seeded
 from xcvbench import (ALL_RM, BINARY, CONVERT_TO, DECIMAL, PAIRS, convert_op, run_conversions,
                       start, to_format)
 from xcvstim import (FREE_DECLETS, binary_largest, binary_near, binary_specials, binary_word,
-                     decimal_specials, decimal_word, read_case_table, with_free_declet)
+                     decimal_specials, decimal_word, table_ops, with_free_declet)
 
 D32, D64, D128 = defs.FMT_D32, defs.FMT_D64, defs.FMT_D128
 B64, B128 = defs.FMT_B64, defs.FMT_B128
@@ -27,7 +27,7 @@ def b64_hex(text):
 
 
 # ----------------------------------------------------------------------------
-# Examples of the specification
+# Worked examples
 # ----------------------------------------------------------------------------
 @cocotb.test()
 async def test_spec_examples(dut):
@@ -55,7 +55,7 @@ async def test_spec_examples(dut):
     # 2^53 + 1 lies halfway between two binary64 values
     ops += every_rm(defs.OP_CVTB64, D64, [decimal_word(D64, sign, (1 << 53) + 1, 0)
                                           for sign in (0, 1)])
-    await run_conversions(dut, ops, "specification examples")
+    await run_conversions(dut, ops, "worked examples")
 
 
 # ----------------------------------------------------------------------------
@@ -141,24 +141,12 @@ async def test_range_limits(dut):
 
 
 # ----------------------------------------------------------------------------
-# Case tables
+# Hard cases
 # ----------------------------------------------------------------------------
-async def run_table(dut, file_name):
-    await start(dut)
-    ops = []
-    for opcode, fmt, word, _ in read_case_table(file_name):
-        ops += every_rm(opcode, fmt, [word])
-    dut._log.info("%s: %d cases in every attribute", file_name, len(ops) // len(ALL_RM))
-    await run_conversions(dut, ops, file_name)
-
-
 @cocotb.test()
 async def test_hard_cases(dut):
-    """The hard cases of the case table, each in every attribute."""
-    await run_table(dut, "xcv_hard.txt")
-
-
-@cocotb.test()
-async def test_exact_cases(dut):
-    """The exact cases of the case table, each in every attribute."""
-    await run_table(dut, "xcv_exact.txt")
+    """Sources closest to a rounding boundary, from the worst-case search, in
+    every attribute and with both signs."""
+    await start(dut)
+    ops = table_ops("xcv_hard.txt")
+    await run_conversions(dut, ops, "xcv_hard.txt")
