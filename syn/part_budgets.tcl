@@ -298,8 +298,11 @@ set last [lsearch -exact -start $first $lines $end_marker]
 if {$last < 0} {
     error "$::env(SDC) has no end of the part budgets of $unit"
 }
+# The file is replaced in one step, because layout runs copy it as they
+# start.
 set lines [concat [lrange $lines 0 $first] $rows [lrange $lines $last end]]
-set channel [open $::env(SDC) w]
+set channel [open $::env(SDC).new w]
 puts -nonewline $channel [join $lines "\n"]
 close $channel
+file rename -force $::env(SDC).new $::env(SDC)
 puts "[llength $rows] rows of part budgets of $unit written to $::env(SDC)"
