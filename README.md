@@ -87,9 +87,9 @@ that measured it. Timing figures are for ASAP7 at 2353 ps (425 MHz).
 | Pipeline issue while a divide runs            | keeps issuing   | 0.98 per cycle (one slot per divide)       | test        |
 | Top-level, unit and model tests               | all pass        | 471 passed, 0 failed, no known failure listed (149 model, the unit benches and the top-level modules) | test |
 | Seed sweep, 20 seeds                          | no mismatch, spread 0 | 360 tests, 849,527 operations, 0 mismatches, spread 0 for every class | sweep |
-| Clock, full design synthesized                | 425 MHz         | met by the layout estimate (27.3 ps), 172,361 cells; -194.2 ps before buffer repair (known issues) | synth |
-| Clock, placed and routed per unit             | 425 MHz, WC and BC, setup and hold | 23 of 24 runs pass; every net routed, 0 router violations; `rdq_bmul_fma` misses setup at WC by 7.2 ps (known issues) | pnr |
-| Routed netlists equal to the RTL              | every run       | 22 of 22 routed runs proved equal, unknown values free in every run (eight units, `rdq_iss` as its eleven parts, `rdq_bmul` as its three) | pnr-equiv |
+| Clock, full design synthesized                | 425 MHz         | met by the layout estimate (70.8 ps), 200,286 cells; -125.3 ps before buffer repair (known issues) | synth |
+| Clock, placed and routed per unit             | 425 MHz, WC and BC, setup and hold | 25 of 25 runs pass; every net routed, 0 router violations, no negative setup or hold slack at WC or BC | pnr |
+| Routed netlists equal to the RTL              | every run       | 23 of 23 routed runs proved equal, unknown values free in every run (eight units, `rdq_iss` as its eleven parts, `rdq_bmul` as its four); the whole-unit runs of `rdq_iss` and `rdq_bmul` proved as well | pnr-equiv |
 | Synthesized top, one mixed top-level test     | passes          | passes (`test_random_mixed`, 165 operations, 0 mismatches) | gls |
 | Synthesized top from X, control outputs after reset | all known | all known in each of the 64 cycles after reset (`test_top_xstart` on the netlist)                                  | gls         |
 | Line and branch coverage, top-level tests     | 90 %            | 99.9 % lines (2,453 of 2,456), 99.9 % branches (1,151 of 1,152) | coverage |
@@ -137,38 +137,42 @@ that corner's clock tree latency in hold repair and in the final report.
 Port delays come from the stage that drives or takes each port at the top
 and are listed in `syn/rdq_unit.sdc`. `rdq_iss` passes 40,000 cells, so its
 eleven submodules run apart, and a run of the whole unit serves as a check of
-its own glue logic. `rdq_bmul` runs the same way as its array, FMA and
-conversion submodules. The budgets of the submodules' ports are measured
-from a synthesis of their unit by `make pnr-budgets`. The figures below are
-slack in ps from `make pnr` on the release RTL, and the wall time of each run
-with 2 threads.
+its own glue logic. `rdq_bmul` passes 40,000 cells with the radix
+conversions and runs the same way as four submodules: the array, the FMA, the
+decimal integer conversions and the radix conversion block `rdq_bmul_xcv`,
+which holds the table, the serial multiplier and the radix converters. The
+budgets of the submodules' ports are measured from a synthesis of their unit
+by `make pnr-budgets`. The figures below are slack in ps from `make pnr` on
+the RTL with the radix conversions, and the wall time of each run with 2
+threads.
 
-| Run            | Synthesis cells | Routed cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Result | Wall time (s) |
-|----------------|-----------------|--------------|------------|----------|---------|----------|---------|-----|----------|--------|---------------|
-| rdq_iss_cb     | 13,145          | 15,227       | 2,144.0    | 78.6     | 41.6    | 237.9    | 18.8    | 0   | 0        | pass   | 95            |
-| rdq_iss_rq     | 19,312          | 20,885       | 3,026.7    | 272.8    | 38.5    | 363.0    | 21.5    | 0   | 0        | pass   | 124           |
-| rdq_iss_ctl    | 3,474           | 4,226        | 588.7      | 60.6     | 32.3    | 157.3    | 10.5    | 0   | 0        | pass   | 65            |
-| rdq_iss_is     | 1,972           | 3,649        | 422.9      | 189.5    | 18.7    | 265.0    | 17.1    | 0   | 0        | pass   | 57            |
-| rdq_iss_cm     | 364             | 469          | 37.8       | 147.0    | 10.0    | 193.2    | 10.0    | 0   | 0        | pass   | 41            |
-| rdq_iss_sb     | 1,717           | 1,848        | 244.4      | 165.7    | 36.9    | 314.1    | 28.8    | 0   | 0        | pass   | 57            |
-| rdq_iss_iq     | 650             | 891          | 121.0      | 252.1    | 21.4    | 327.4    | 18.5    | 0   | 0        | pass   | 43            |
-| rdq_iss_slot   | 499             | 568          | 76.0       | 261.9    | 31.9    | 419.3    | 21.3    | 0   | 0        | pass   | 42            |
-| rdq_iss_div    | 93              | 160          | 18.5       | 256.8    | 22.3    | 342.1    | 19.1    | 0   | 0        | pass   | 23            |
-| rdq_iss_dec    | 85              | 137          | 11.3       | 96.8     | 84.9    | 285.4    | 47.5    | 0   | 0        | pass   | 24            |
-| rdq_iss_cr     | 101             | 138          | 12.9       | 82.5     | 36.6    | 170.5    | 24.8    | 0   | 0        | pass   | 27            |
-| rdq_rf         | 28,230          | 33,146       | 5,071.7    | 270.2    | 39.9    | 379.1    | 17.4    | 0   | 0        | pass   | 240           |
-| rdq_unp        | 2,441           | 2,924        | 329.4      | 245.7    | 32.3    | 324.7    | 23.3    | 0   | 0        | pass   | 32            |
-| rdq_aln        | 8,415           | 9,550        | 1,153.3    | 334.9    | 30.8    | 656.0    | 12.7    | 0   | 0        | pass   | 51            |
-| rdq_add        | 8,513           | 10,532       | 1,191.4    | 470.2    | 29.1    | 817.2    | 10.5    | 0   | 0        | pass   | 42            |
-| rdq_rnd        | 10,388          | 11,773       | 1,355.7    | 295.5    | 8.7     | 373.2    | 10.0    | 0   | 0        | pass   | 62            |
-| rdq_pak        | 699             | 1,013        | 93.1       | 308.7    | 82.1    | 1,093.0  | 44.6    | 0   | 0        | pass   | 26            |
-| rdq_bmul_arr   | 4,237           | 4,920        | 648.7      | 24.5     | 87.8    | 436.6    | 48.9    | 0   | 0        | pass   | 48            |
-| rdq_bmul_fma   | 16,190          | 17,430       | 2,110.8    | -7.2     | 23.8    | 22.2     | 14.6    | 0   | 0        | FAIL   | 129           |
-| rdq_bmul_cvt   | 4,976           | 5,434        | 587.1      | 156.1    | 45.1    | 924.4    | 16.8    | 0   | 0        | pass   | 63            |
-| rdq_dmul       | 15,953          | 17,427       | 2,202.3    | 435.0    | 25.2    | 518.0    | 14.5    | 0   | 0        | pass   | 65            |
-| rdq_div        | 22,298          | 24,197       | 3,110.1    | 215.8    | 38.1    | 418.6    | 15.6    | 0   | 0        | pass   | 149           |
-| rdq_iss, whole | 41,360          | 47,643       | 6,713.4    | 123.6    | 45.5    | 209.9    | 9.8     | 0   | 0        | pass   | 249           |
-| rdq_bmul, whole | 27,896         | 29,863       | 3,723.7    | 274.2    | 39.1    | 475.9    | 13.5    | 0   | 0        | pass   | 129           |
+| Run              | Synthesis cells | Routed cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Result | Wall time (s) |
+|------------------|-----------------|--------------|------------|----------|---------|----------|---------|-----|----------|--------|---------------|
+| rdq_iss_cb       | 13,115          | 15,178       | 2,149.3    | 69.4     | 54.3    | 237.1    | 19.2    | 0   | 0        | pass   | 162           |
+| rdq_iss_rq       | 19,312          | 20,840       | 3,024.3    | 289.5    | 37.3    | 366.2    | 20.9    | 0   | 0        | pass   | 101           |
+| rdq_iss_ctl      | 3,474           | 4,230        | 588.6      | 54.0     | 26.5    | 153.9    | 9.5     | 0   | 0        | pass   | 49            |
+| rdq_iss_is       | 1,971           | 3,659        | 423.4      | 159.7    | 20.2    | 245.0    | 19.2    | 0   | 0        | pass   | 41            |
+| rdq_iss_cm       | 363             | 468          | 37.7       | 147.5    | 10.0    | 193.4    | 10.0    | 0   | 0        | pass   | 31            |
+| rdq_iss_sb       | 1,722           | 1,855        | 243.9      | 162.6    | 71.3    | 314.0    | 41.5    | 0   | 0        | pass   | 50            |
+| rdq_iss_iq       | 651             | 892          | 121.1      | 228.5    | 20.5    | 306.4    | 18.7    | 0   | 0        | pass   | 35            |
+| rdq_iss_slot     | 517             | 596          | 79.3       | 251.2    | 34.3    | 413.6    | 21.2    | 0   | 0        | pass   | 33            |
+| rdq_iss_div      | 93              | 160          | 18.5       | 267.3    | 22.5    | 352.8    | 19.6    | 0   | 0        | pass   | 29            |
+| rdq_iss_dec      | 97              | 148          | 12.3       | 153.5    | 84.9    | 336.0    | 47.5    | 0   | 0        | pass   | 29            |
+| rdq_iss_cr       | 101             | 138          | 12.9       | 92.5     | 36.9    | 180.2    | 25.1    | 0   | 0        | pass   | 28            |
+| rdq_rf           | 28,230          | 33,146       | 5,071.7    | 270.2    | 39.9    | 379.1    | 17.4    | 0   | 0        | pass   | 229           |
+| rdq_unp          | 2,441           | 2,924        | 329.4      | 245.7    | 32.3    | 324.7    | 23.3    | 0   | 0        | pass   | 40            |
+| rdq_aln          | 8,415           | 9,550        | 1,153.3    | 334.9    | 30.8    | 656.0    | 12.7    | 0   | 0        | pass   | 69            |
+| rdq_add          | 8,527           | 10,520       | 1,197.0    | 423.7    | 29.1    | 816.7    | 9.9     | 0   | 0        | pass   | 68            |
+| rdq_rnd          | 10,538          | 11,803       | 1,358.3    | 295.6    | 10.9    | 373.7    | 12.3    | 0   | 0        | pass   | 76            |
+| rdq_pak          | 703             | 1,017        | 94.7       | 189.6    | 81.3    | 1,028.5  | 45.8    | 0   | 0        | pass   | 35            |
+| rdq_bmul_arr     | 4,220           | 4,971        | 653.6      | 18.3     | 88.9    | 425.9    | 49.4    | 0   | 0        | pass   | 58            |
+| rdq_bmul_fma     | 16,119          | 17,319       | 2,112.0    | 23.4     | 27.4    | 51.7     | 13.9    | 0   | 0        | pass   | 92            |
+| rdq_bmul_cvt     | 5,029           | 5,484        | 592.4      | 193.3    | 43.9    | 1,046.7  | 17.3    | 0   | 0        | pass   | 42            |
+| rdq_bmul_xcv     | 27,352          | 29,262       | 3,578.3    | 26.3     | 26.3    | 55.2     | 14.5    | 0   | 0        | pass   | 116           |
+| rdq_dmul         | 15,953          | 17,427       | 2,202.3    | 435.0    | 25.2    | 518.0    | 14.5    | 0   | 0        | pass   | 120           |
+| rdq_div          | 22,298          | 24,197       | 3,110.1    | 215.8    | 38.1    | 418.6    | 15.6    | 0   | 0        | pass   | 152           |
+| rdq_iss, whole   | 41,938          | 47,371       | 6,708.4    | 125.1    | 44.0    | 210.7    | 9.8     | 0   | 0        | pass   | 252           |
+| rdq_bmul, whole  | 56,067          | 60,668       | 7,372.7    | 257.2    | 40.0    | 463.0    | 12.3    | 0   | 0        | pass   | 219           |
 
 ## Known issues
 
@@ -179,32 +183,34 @@ Timing and layout:
   stage constraint files keep the modes. The constraint files that the flow
   writes at each stage come from the WC mode alone, so timing a final
   layout with one of them in a single mode shows the WC port clock latency
-  at BC as well. Two runs end with hold slack below the 10 ps repair margin,
-  though positive: `rdq_rnd` at WC (8.7 ps, from the input
-  `add_spec_pay_e6` to `u_e6.rnd_spec_pay_e7`) and the whole-`rdq_iss`
-  check at BC (9.8 ps, into `u_ctl.ctl_opcode_q[13]`).
-- Before buffer repair the full design misses the clock by 194.2 ps
-  (`make synth` on the release RTL, total -19,885 ps), from
-  `u_bmul.bmul_take_e2` to `u_bmul.u_fma.fma_f1_pfield[209]`, 43 levels.
-  After repair it meets the clock by the layout estimate (27.3 ps), and the
-  layout of `rdq_bmul` meets setup with 274.2 ps to spare at WC. Two
-  attempts at this figure were made on earlier trees. The best figure seen
-  was -17.5 ps. Synthesis trades spare time for area, so this figure moves
-  by up to about 200 ps between runs of nearly identical RTL (-32.7 ps on
-  the previous tree, whose `rdq_bmul` RTL is the same). The decimal
-  divider's remainder digit path (`ddiv_rem_dig_it`) was also negative in
-  some earlier runs (-33 to -94 ps in the full design).
-- `rdq_bmul_fma` misses setup at WC by 7.2 ps (total -1,216.7 ps, `make pnr
-  UNIT=rdq_bmul`), from the input `fma_product[105]` to
-  `fma_f1_pfield[106]` through an input buffer and one AO21. The product of
-  the last iteration passes the array and the resolve adder of `rdq_bmul`
-  in the same cycle, so its budget is an arrival of 2190 ps plus 50 ps of
-  wire, which leaves 53 ps in the part. The path starts at `bmul_take_e2`
-  in the unit (44 levels in its synthesis). The run of the whole `rdq_bmul`
-  meets setup with 274.2 ps to spare. The part budgets take the latest
-  arrival and the earliest required time of each port from the unit's
-  synthesis before buffer repair, and add the 50 ps of wire at both ends
-  of a part, so a path that crosses two parts is charged that wire twice.
+  at BC as well. Three runs end with hold slack below the 10 ps repair
+  margin at BC, though positive: `rdq_iss_ctl` (9.5 ps, from
+  `ctl_host_e2[24]` to its output), `rdq_add` (9.9 ps, from
+  `u_e5.add_hc_e6[92]` to the output `add_h0_e6[92]`) and the
+  whole-`rdq_iss` check (9.8 ps, from `u_ctl.ctl_rm_q[19]` to
+  `u_ctl.ctl_rm_q[22]`).
+- Before buffer repair the full design misses the clock by 125.3 ps
+  (`make synth` on the RTL with the radix conversions, total -5,337.0 ps),
+  from `u_div.u_ddiv.ddiv_rem_car_it[33]` to
+  `u_div.u_ddiv.ddiv_rem_dig_it[67]`, 41 levels. After repair it meets the
+  clock by the layout estimate (70.8 ps), and the layout of `rdq_div` meets
+  setup with 215.8 ps to spare at WC. Synthesis trades spare time for area,
+  so this figure moves by up to about 200 ps between runs of nearly
+  identical RTL. Two earlier trees with the radix conversions gave -90.0 ps
+  and -128.6 ps, both from `u_bmul.bmul_take_e2` to `u_bmul.bmul_sum_e4`
+  (36 and 40 levels), and the release RTL gave -194.2 ps.
+- The parts of `rdq_bmul` on the last iteration's path meet setup at WC
+  with the least margin: `rdq_bmul_arr` (18.3 ps), `rdq_bmul_fma` (23.4 ps)
+  and `rdq_bmul_xcv` (26.3 ps). This path runs from `bmul_take_e2` through
+  the Booth select, the array and the resolve adder of `rdq_bmul` into the
+  product flops of the FMA and of the radix conversions. On the first tree
+  with the radix conversions the three parts missed by 12.3, 6.6 and
+  4.7 ps, and on the release RTL `rdq_bmul_fma` missed by 7.2 ps. The run
+  of the whole `rdq_bmul` meets setup with 257.2 ps to spare. The part
+  budgets take the latest arrival and the earliest required time of each
+  port from the unit's synthesis before buffer repair, and add 50 ps of
+  wire at both ends of a part, so a path through two parts is charged that
+  wire twice.
 - Hold uncertainty in `syn/rdq_unit.sdc` is 20 ps against 60 ps for setup.
 - The full top is not placed or routed. The unit budgets assume 50 ps of
   wire between units, and the GDS of the units is not merged. DRC is the
