@@ -1257,9 +1257,10 @@ ends, and the next decimal multiply can be in IS in that cycle (20 cycles
 after a D64 ``MUL`` and 38 after a D128 ``MUL``). The divide engine holds one
 divide or square root at a time, of either radix, from IS until its result is
 forwarded, and the next divide or square root can be in IS in the cycle in
-which that result is forwarded. A divide, square root or decimal multiply
-cancelled by a trap keeps its unit and its pipeline slot until its result
-would have been forwarded or would have reached the pipeline. It writes
+which that result is forwarded. A divide, square root, decimal multiply
+or conversion between the radixes cancelled by a trap keeps its unit and its
+pipeline slot until its result would have been forwarded or would have
+reached the pipeline. It writes
 nothing, and ``obs_dwb_fire`` stays low for it.
 
 A load has no fixed latency. Its result can be forwarded in the cycle after
