@@ -169,13 +169,16 @@ DMUL34       E1, 1 iteration, sums, 33 more, window      38
 DDIV16       E1, normalize, 18 iterations, 3 tail        24
 DDIV34       E1, normalize, 36 iterations, 5 tail        44
 BDIV         E1, 58 iterations, 2 tail                   62
+CVDB         E1, coefficient, 23 iterations, window      38
+CVBD         E1, table, 23 iterations, BCD, window       42
 ===========  ==========================================  ===========
 
 An engine operation issued in cycle *t* reserves E4 in cycle *t* + *k*. Issue
 then blocks a pipeline operation in cycle *t* + *k* - 4 and refuses an engine
 operation whose E4 cycle is already reserved. ``rdq_iss_slot`` keeps four
-records, two for ``rdq_bmul`` (whose FMA cycles overlap the next start), one
-for ``rdq_dmul`` and one for the divide engine. Each holds the opcode, format,
+records, two for ``rdq_bmul`` (whose FMA cycles overlap the next start, and
+one of which a radix conversion takes), one for ``rdq_dmul`` and one for the
+divide engine. Each holds the opcode, format,
 rounding attribute and completion buffer index and counts down to its E4
 cycle, where ``rdq_iss`` puts them on the control line. A trap clears a
 record's live bit but lets it count on, so its slot and its engine stay taken
