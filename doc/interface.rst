@@ -1069,16 +1069,17 @@ An exact decimal result takes the representable exponent closest to 0
 the exponent qmin when it is subnormal.
 
 The special operands convert as listed below. A zero and an infinity keep
-their sign. A decimal zero result has exponent 0.
+their sign, and a zero source gives a decimal zero with exponent 0. A finite
+source that rounds to a decimal zero is inexact and takes the exponent qmin
+and the sign of the source.
 
 ============================  ===============================================
 Source                        Result and flags
 ============================  ===============================================
 zero                          zero of the same sign, no flag
 infinity                      infinity of the same sign, no flag
-quiet NaN                     the destination's quiet NaN of section 12.6,
-                              no flag
-signaling NaN                 the same NaN, invalid
+quiet NaN                     the destination's quiet NaN, no flag
+signaling NaN                 the destination's quiet NaN, invalid
 ============================  ===============================================
 
 The NaN result of these conversions has sign 0 and payload 0 in every
