@@ -214,5 +214,9 @@ bind rdq_top rdq_cov_chk u_cov_chk (
     .mul_busy     (u_iss.slot_bmul_busy),
     .cb_tail      (u_iss.cb_tail),
     .cb_head      (u_iss.u_cb.cb_head_q),
-    .cb_full      (u_iss.cb_full)
+    .cb_full      (u_iss.cb_full),
+    .xcv_done     (u_bmul.u_xcv.xcv_done),
+    .xcv_run_zeros(u_bmul.u_xcv.xcv_run_zeros),
+    .xcv_run_ones (u_bmul.u_xcv.xcv_run_ones),
+    .xcv_clamp    (u_bmul.u_xcv.xcv_clamp)
 );

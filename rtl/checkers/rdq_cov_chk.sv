@@ -152,7 +152,11 @@ module rdq_cov_chk (
     mul_busy,
     cb_tail,
     cb_head,
-    cb_full
+    cb_full,
+    xcv_done,
+    xcv_run_zeros,
+    xcv_run_ones,
+    xcv_clamp
 );
 
   `include "rdq_defs.vh"
@@ -286,6 +290,12 @@ module rdq_cov_chk (
   input logic [RDQ_CB_IDX_W-1:0] cb_tail;
   input logic [RDQ_CB_IDX_W-1:0] cb_head;
   input logic cb_full;
+
+  // Radix conversion datapath, valid with xcv_done
+  input logic xcv_done;
+  input logic xcv_run_zeros;
+  input logic xcv_run_ones;
+  input logic xcv_clamp;
 
   // ==========================================================================
   // Helpers
@@ -1173,6 +1183,16 @@ module rdq_cov_chk (
     `RDQ_COV_HIT(cb_full_behind_xcv, rst_n && cb_full && head_xcv)
   endgroup
 
+  // Results that the exact-run test found exact, with the window ending in a
+  // run of zeros or of ones, and results clamped to the destination's range
+  wire xcv_result = rst_n && xcv_done;
+
+  covergroup cg_xcv_result @(posedge clk);
+    `RDQ_COV_HIT(run_zeros, xcv_result && xcv_run_zeros)
+    `RDQ_COV_HIT(run_ones, xcv_result && xcv_run_ones)
+    `RDQ_COV_HIT(clamp, xcv_result && xcv_clamp)
+  endgroup
+
   // ==========================================================================
   // Reset
   // ==========================================================================
@@ -1238,6 +1258,7 @@ module rdq_cov_chk (
   cg_early u_cg_early = new;
   cg_reset u_cg_reset = new;
   cg_xcv u_cg_xcv = new;
+  cg_xcv_result u_cg_xcv_result = new;
 
 endmodule
 
