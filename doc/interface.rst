@@ -1069,16 +1069,17 @@ An exact decimal result takes the representable exponent closest to 0
 the exponent qmin when it is subnormal.
 
 The special operands convert as listed below. A zero and an infinity keep
-their sign. A decimal zero result has exponent 0.
+their sign, and a zero source gives a decimal zero with exponent 0. A finite
+source that rounds to a decimal zero is inexact and takes the exponent qmin
+and the sign of the source.
 
 ============================  ===============================================
 Source                        Result and flags
 ============================  ===============================================
 zero                          zero of the same sign, no flag
 infinity                      infinity of the same sign, no flag
-quiet NaN                     the destination's quiet NaN of section 12.6,
-                              no flag
-signaling NaN                 the same NaN, invalid
+quiet NaN                     the destination's quiet NaN, no flag
+signaling NaN                 the destination's quiet NaN, invalid
 ============================  ===============================================
 
 The NaN result of these conversions has sign 0 and payload 0 in every
@@ -1257,9 +1258,10 @@ ends, and the next decimal multiply can be in IS in that cycle (20 cycles
 after a D64 ``MUL`` and 38 after a D128 ``MUL``). The divide engine holds one
 divide or square root at a time, of either radix, from IS until its result is
 forwarded, and the next divide or square root can be in IS in the cycle in
-which that result is forwarded. A divide, square root or decimal multiply
-cancelled by a trap keeps its unit and its pipeline slot until its result
-would have been forwarded or would have reached the pipeline. It writes
+which that result is forwarded. A divide, square root, decimal multiply
+or conversion between the radixes cancelled by a trap keeps its unit and its
+pipeline slot until its result would have been forwarded or would have
+reached the pipeline. It writes
 nothing, and ``obs_dwb_fire`` stays low for it.
 
 A load has no fixed latency. Its result can be forwarded in the cycle after
