@@ -17,6 +17,7 @@ PNR_PARTS_rdq_iss  := rdq_iss_cb rdq_iss_rq rdq_iss_ctl rdq_iss_sb rdq_iss_iq \
 PNR_PARTS_rdq_bmul := rdq_bmul_arr rdq_bmul_fma rdq_bmul_cvt rdq_bmul_xcv
 
 PNR_SPLIT_UNITS := $(foreach unit,$(PNR_UNITS),$(if $(PNR_PARTS_$(unit)),$(unit)))
+
 # The whole unit is the longest run of its group, so it starts first.
 pnr_runs_of     = $(foreach unit,$(1),$(unit) $(PNR_PARTS_$(unit)))
 PNR_RUNS        := $(call pnr_runs_of,$(or $(UNIT),$(PNR_UNITS)))
