@@ -964,7 +964,10 @@ integer of y converted to BCD, placed with its leading digit at P + 1. An
 exact decimal result is stripped of trailing zero digits toward exponent 0
 before the hand-over, so E4 to E8 never round it and it takes the exponent
 closest to 0. ``bmul_pref_e4`` is 0 and gives an exact zero its exponent. A
-window exponent below qmin - 35 leaves only sticky. E4 to E8 take the result
+window exponent below qmin - 35 leaves only sticky. A zero, infinity or NaN
+result goes over an empty window at exponent 0, as the multiply's do, and
+``rdq_bmul_chk`` asserts both this and that every schedule strobe falls
+inside a running conversion. E4 to E8 take the result
 format and radix from the opcode, because the control line carries the
 source format.
 

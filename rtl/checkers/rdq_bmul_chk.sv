@@ -31,7 +31,8 @@ module rdq_bmul_chk (
     xcv_fine,
     xcv_field,
     xcv_int_top,
-    xcv_bcd
+    xcv_bcd,
+    xcv_exp
 );
 
   `include "rdq_defs.vh"
@@ -80,6 +81,7 @@ module rdq_bmul_chk (
   input logic signed [CHK_WIDE_W-1:0] xcv_field;
   input logic [CHK_INT_TOP_W-1:0] xcv_int_top;
   input logic [RDQ_WIN_W-1:0] xcv_bcd;
+  input logic [RDQ_EXP_W-1:0] xcv_exp;
 
   // --------------------------------------------------------------------------
   // Product operands
@@ -122,6 +124,10 @@ module rdq_bmul_chk (
   a_xcv_iter_in_run :
   assert property (@(posedge clk) disable iff (!rst_n)
       xcv_iter |-> xcv_run);
+
+  a_xcv_strobe_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xcv_sh || xcv_align |-> xcv_run);
 
   a_xcv_done_cvbd :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -195,6 +201,12 @@ module rdq_bmul_chk (
   wire chk_digit_p = xcv_d32 ? xcv_bcd[4*RDQ_DIG7+:8] != 0 :
       xcv_d64 ? xcv_bcd[4*RDQ_DIG16+:8] != 0 : xcv_bcd[4*RDQ_DIG34+:8] != 0;
 
+  // A zero, infinity or NaN goes over an empty window at exponent 0, as
+  // the multiply's do, so E4 takes no round position from it
+  a_xcv_special_exp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xcv_done && !xcv_live |-> xcv_exp == '0);
+
   a_xcv_digits :
   assert property (@(posedge clk) disable iff (!rst_n)
       xcv_done && xcv_dec && xcv_live |-> (xcv_bcd & chk_above) == 0 && chk_digit_p);
@@ -232,5 +244,6 @@ bind rdq_bmul rdq_bmul_chk u_bmul_chk (
     .xcv_fine    (u_xcv.xcv_fine_full),
     .xcv_field   (u_xcv.xcv_top_full),
     .xcv_int_top (u_xcv.u_prod.prod_shifted[122:118]),
-    .xcv_bcd     (u_xcv.u_dec.dec_bcd)
+    .xcv_bcd     (u_xcv.u_dec.dec_bcd),
+    .xcv_exp     (u_xcv.xcv_exp)
 );
