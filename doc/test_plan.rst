@@ -77,6 +77,15 @@ in ``make test``.
        ``test_injection_positions``, ``test_end_around_carry``,
        ``test_multiplier_input``)
      - H0, H1 and HC against integer arithmetic
+   * - Conversions between the radixes
+     - ``dv/model/tests`` (``test_radix_directed``, ``test_radix_random``,
+       ``test_radix_tables``), unit ``xcv`` (``test_xcv_tables``,
+       ``test_xcv_cases``, ``test_xcv_lengths``, ``test_xcv_random``), unit
+       ``iss_xcv``, ``test_top_xcv``, and the random streams of the sweep
+       modules
+     - the model against MPFR (gmpy2) for all twelve pairs, the datapath
+       against the model through the multiplier chain, issue rules on the
+       issue unit alone, and every case of section 4 at the top
    * - Rounding, overflow, underflow
      - unit ``rnd`` (``test_case_split``, ``test_carry_digit``,
        ``test_subnormal_results``, ``test_overflow_every_attribute``)
@@ -205,8 +214,10 @@ The cover points are collected by the bound checker
 sample on the rising edge of ``clk``. The checker reads ``rdq_top``'s own nets
 and the ports of the unit instances. Only the engine busy flags
 (``rdq_bmul``, ``rdq_dmul``, ``rdq_ddiv``, ``rdq_bdiv``), the early-commit terms
-of ``rdq_div_ec`` and the store-queue overlap vector of ``rdq_rf_mem`` are read
-inside a unit. A bin that cannot apply, such as a declet position that a
+of ``rdq_div_ec``, the store-queue overlap vector of ``rdq_rf_mem``, the
+decode, slot and completion buffer signals of ``rdq_iss`` that the conversion
+points need, and the result flags of ``rdq_bmul_xcv`` are read inside a
+unit. A bin that cannot apply, such as a declet position that a
 format lacks or a rounding direction that an attribute never takes, is not
 created. ``make coverage`` prints every bin with its hit count and fails when
 a bin is at zero, unless ``dv/cover_exclusions.txt`` names it with a reason.
@@ -334,6 +345,32 @@ in ``test_top_cover``.
      - Early commit taken while the enable is set, and refused because of
        that enable. A square root has no ``refused`` bin for DZ, OF and UF.
      - ``test_early_commit_enables``, ``test_top_early_ack``
+   * - ``cg_issue.cp_cvtd<P>.<format>``, ``cp_cvtb<P>.<format>``
+     - issue port
+     - Each of the twelve format pairs of the radix conversions accepted,
+       and each conversion opcode with an illegal format (``illegal``).
+     - ``test_top_xcv``
+   * - ``cg_xcv.cvbd_issued``, ``cvdb_issued``
+     - ``iss_valid_e1``, ``iss_opcode_e1``
+     - A conversion of each class enters E1.
+     - ``test_top_xcv``
+   * - ``cg_xcv.xcv_behind_mul``, ``mul_behind_xcv``, ``xcv_behind_xcv``
+     - ``obs_stall_struct``, the multiplier busy state, the opcode in IS
+     - A conversion waits for the multiplier behind a BMUL, FMA or DCVT
+       operation, such an operation waits behind a conversion, and a
+       conversion waits behind a conversion.
+     - ``test_xcv_multiplier_sharing``, ``test_xcv_random``
+   * - ``cg_xcv.xcv_trap``, ``cb_full_behind_xcv``
+     - the trap decision, the completion buffer head and full flag
+     - A conversion traps at the head, and the completion buffer is full
+       behind a conversion at the head.
+     - ``test_xcv_trap_in_flight``, ``test_xcv_issue_behind``
+   * - ``cg_xcv_result.run_zeros``, ``run_ones``, ``clamp``
+     - ``u_bmul.u_xcv`` (``xcv_done``, ``xcv_run_zeros``,
+       ``xcv_run_ones``, ``xcv_clamp``)
+     - The exact-run test matches a run of zeros and a run of ones, and a
+       result far outside the destination's range is clamped.
+     - ``test_xcv_exact_values``, ``test_xcv_range_limits``
    * - ``cg_queues.cb_full_behind_divide``
      - E1, early-commit decision, ``obs_is_fire``, ``obs_dwb_fire``
      - Fifteen operations issue behind a divide refused early commit before
@@ -420,6 +457,49 @@ Multiplier tests (``test_top_mul``) are listed below.
      - An older trap with every multiply class in flight, an overflow trap
        of a multiply, and reset under multiply traffic with an issue in the
        first allowed cycle.
+
+Radix conversion tests (``test_top_xcv``) are listed below. Their cases
+come from the specification and from ``dv/tests/cases/xcv_hard.txt`` and
+``xcv_exact.txt``, which the worst-case search writes (``make xcv-search``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``test_xcv_exact_values``
+     - 15E-1 to B128 and every exact value and midpoint of the case table, in
+       sampled attributes with the inexact trap enabled, so an exact result
+       that raised inexact would trap.
+   * - ``test_xcv_hard_cases``
+     - The sources of the case table that lie closest to a rounding boundary
+       in each pair.
+   * - ``test_xcv_double_rounding``
+     - Binary64 0x1.3c0c9d9d3458bp+0 and 0x1.000008637bd06p+0 to D32, which
+       round wrongly through decimal64.
+   * - ``test_xcv_coefficient_lengths``, ``test_xcv_subnormal_sources``
+     - Coefficients of every length 1 to 34 at sampled exponents, and binary
+       subnormal sources of every significand width.
+   * - ``test_xcv_decade_boundaries``
+     - B128 and B64 sources at the low and high end of decade boundaries of
+       the binary exponent, for each decimal destination.
+   * - ``test_xcv_range_limits``, ``test_xcv_exponent_sweep``
+     - Overflow and underflow of each destination, with and without their
+       traps, and sources over the whole exponent range.
+   * - ``test_xcv_classes``
+     - Zeros, infinities, quiet and signaling NaNs with payloads and
+       non-canonical declets in every pair.
+   * - ``test_xcv_multiplier_sharing``, ``test_xcv_issue_behind``
+     - A conversion 7 cycles after a BMUL, the next multiplier operation at
+       IS + 38 or IS + 42, and independent adds behind a conversion, 15 of
+       which complete before issue stalls (``THROUGHPUT`` and ``STALL``
+       lines).
+   * - ``test_xcv_trap_in_flight``, ``test_xcv_reset_in_flight``
+     - A trap and a reset while conversions run.
+   * - ``test_xcv_illegal_formats``, ``test_xcv_random``
+     - Every illegal format of each conversion opcode, and a random stream of
+       conversions among the other operations.
 
 Divider tests (``test_top_div``) are listed below.
 
@@ -537,3 +617,17 @@ results pass around the datapath as raw register bits. Operand 1 is checked for 
      - ``rdq_bmul_chk``
      - E2 start of a binary128 multiply or FMA, subnormal or normal
        operand: bit 112 of ``unp0_nsig_e2`` and ``unp1_nsig_e2`` set
+   * - ``a_xcv_table_lead``, ``a_xcv_product_lead``
+     - ``rdq_bmul_chk``
+     - Last iteration of a finite radix conversion: the serial product leads
+       at bit 401 or 402, and the product one or two bits above 513 plus
+       that lead
+   * - ``a_xcv_fine``, ``a_xcv_field``, ``a_xcv_int_fits``
+     - ``rdq_bmul_chk``
+     - Binary to decimal: the integer of y starts 0 to 5 bits above its base,
+       the run field ends 135 to 229 bits above bit 262, and the integer
+       fits in 118 bits
+   * - ``a_xcv_digits``
+     - ``rdq_bmul_chk``
+     - Hand-over of a finite binary to decimal result: the integer has P + 1
+       or P + 2 digits
