@@ -1394,8 +1394,8 @@ address is given below.
 
 ``rdq_top`` keeps the nets below as named wires for the testbench. They are
 not ports and have no function in the design. Each result source has its own
-pair of nets: the pipeline E8 (which also carries the multiplier results), the
-divide engine and the load return.
+pair of nets: the pipeline E8 (which also carries the multiplier results and
+the conversions between the radixes), the divide engine and the load return.
 
 .. list-table::
    :header-rows: 1
