@@ -478,6 +478,9 @@ come from the specification and from ``dv/tests/cases/xcv_hard.txt`` and
    * - ``test_xcv_double_rounding``
      - Binary64 0x1.3c0c9d9d3458bp+0 and 0x1.000008637bd06p+0 to D32, which
        round wrongly through decimal64.
+   * - ``test_xcv_table_rows``
+     - One decimal128 source for each of the 193 rows of the power-of-five
+       table, with every b from 0 to 63 among them.
    * - ``test_xcv_coefficient_lengths``, ``test_xcv_subnormal_sources``
      - Coefficients of every length 1 to 34 at sampled exponents, and binary
        subnormal sources of every significand width.

@@ -481,6 +481,30 @@ async def test_xcv_exponent_sweep(dut):
     await run_module_cases(dut, "test_xcv_exponent_sweep", cases)
 
 
+def table_row_cases(rng):
+    """One decimal128 source for each row a of the power-of-five table, with
+    j = q = 64a + b and b taking every value 0 to 63 over the rows."""
+    cases = []
+    for index, row in enumerate(range(-97, 96)):
+        low = max(D128.qmin, 64 * row)
+        high = min(D128.qmax, 64 * row + 63)
+        exponent = low + (index * 29) % (high - low + 1)
+        coefficient = rng.randrange(1, D128.max_coefficient + 1)
+        opcode = OP.CVTB128 if index % 2 == 0 else OP.CVTB64
+        cases.append(Case(opcode, FMT.D128, rotate(index), decimal_finite(D128, index & 1,
+                                                                          coefficient, exponent),
+                          name=f"row a={row} q={exponent}"))
+    return cases
+
+
+@cocotb.test()
+async def test_xcv_table_rows(dut):
+    """Every row of the power-of-five table through a decimal128 source, to
+    binary128 and binary64 in turn."""
+    cases = table_row_cases(seeded("test_xcv_table_rows"))
+    await run_module_cases(dut, "test_xcv_table_rows", cases)
+
+
 # ----------------------------------------------------------------------------
 # Multiplier sharing and issue behind a conversion
 # ----------------------------------------------------------------------------
