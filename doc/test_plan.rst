@@ -14,7 +14,10 @@ Every result of the block is checked against one transaction-level model in
 arithmetic runs through Python's decimal module with the IEEE decimal32,
 decimal64 and decimal128 contexts and clamping on, and binary128 through
 softfloatpy with tininess after rounding. Both libraries' signals are mapped
-explicitly to the five IEEE flags. The model's DPD codec is written from IEEE
+explicitly to the five IEEE flags. The conversions between the radixes are
+modelled apart, with exact rational arithmetic and a single rounding, and
+the model's own tests compare them with MPFR through gmpy2 for all twelve
+pairs. The model's DPD codec is written from IEEE
 754-2008 clause 3.5.2 and is checked over all 1024 declets.
 
 The top-level testbench in ``dv/tb`` drives ``rdq_top`` at its ports. Its

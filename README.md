@@ -27,7 +27,8 @@ this tree and meets its target.
   |      | unp | aln    | add     | rnd    | pak |    |         |
   +------+-----+--------+---------+--------+-----+    |         |
            |                ^                         |         |
-           +--> rdq_bmul ---+                         |         |
+           +--> rdq_bmul ---+  (multiply, FMA,        |         |
+           |                |   radix conversions)    |         |
            +--> rdq_dmul ---+                         |         |
            +--> rdq_ddiv, rdq_bdiv -------------------+         |
                                                                 |
@@ -55,6 +56,14 @@ checked against the reference model:
 - Widening and narrowing among decimal32, decimal64 and decimal128 and
   between binary64 and binary128, and signed and unsigned 64-bit integer
   conversions to and from every arithmetic format.
+- Correctly rounded conversions between the decimal formats (decimal32,
+  decimal64, decimal128) and the binary formats (binary64, binary128) in
+  both directions, all twelve pairs, with one rounding in every attribute,
+  subnormal sources and results, the preferred exponent of exact decimal
+  results, and the five flags with precise traps. They run in the binary
+  multiplier through a 256-bit power-of-five table, a serial multiplier and
+  an exact-run test, with fixed latencies of 42 (decimal to binary) and 46
+  (binary to decimal) cycles.
 - An eight-cycle pipeline (IS, then E1 to E8) that accepts one independent
   operation per cycle, with a hand-written compound adder (H0, H1, HC,
   injection rounding) shared by both radixes. The multipliers and the divide
@@ -85,6 +94,10 @@ that measured it. Timing figures are for ASAP7 at 2353 ps (425 MHz).
 | Decimal128 and decimal64 divide latency       | 48, 28          | 48 and 28, spread 0                        | test        |
 | Binary128 divide and square root latency      | 66              | 66, spread 0                               | test        |
 | Pipeline issue while a divide runs            | keeps issuing   | 0.98 per cycle (one slot per divide)       | test        |
+| Decimal to binary conversion latency (CVDB)   | 48 at most, spread 0 | 42, spread 0                          | test        |
+| Binary to decimal conversion latency (CVBD)   | 48 at most, spread 0 | 46, spread 0                          | test        |
+| Issue behind a conversion                     | stalls counted  | 15 adds complete behind it, then 28 (CVDB) or 32 (CVBD) stall cycles until its result, 0.59 and 0.56 per cycle over 41 adds | test |
+| Conversion table width against the worst cases | 8 bits of margin | W = 256, smallest margin 13.52 bits (binary128 to decimal128), every pair holds | xcv-search |
 | Top-level, unit and model tests               | all pass        | 471 passed, 0 failed, no known failure listed (149 model, the unit benches and the top-level modules) | test |
 | Seed sweep, 20 seeds                          | no mismatch, spread 0 | 360 tests, 849,527 operations, 0 mismatches, spread 0 for every class | sweep |
 | Clock, full design synthesized                | 425 MHz         | met by the layout estimate (70.8 ps), 200,286 cells; -125.3 ps before buffer repair (known issues) | synth |
@@ -95,8 +108,8 @@ that measured it. Timing figures are for ASAP7 at 2353 ps (425 MHz).
 | Line and branch coverage, top-level tests     | 90 %            | 99.9 % lines (2,453 of 2,456), 99.9 % branches (1,151 of 1,152) | coverage |
 | Cover points of the test plan                 | every point hit | 1,444 of 1,444 bins hit, none excluded | coverage |
 | Toggle coverage, top-level tests              | no target       | 96.3 % of toggle points over the shipped RTL (471,514 of 489,800, per file in the report) | coverage-toggle |
-| Mutants caught of 30                          | 30 (2 waived)   | 29 of 30 killed, M32 waived with its reason (`dv/mutants/waivers.txt`) | mutants |
-| Proofs of the issue unit                      | every property proved | 12 of 12 runs pass: 8 k-induction proofs and 4 cover runs, engine, load and store operations allowed into IS in the engine runs | formal |
+| Mutants caught of 38 (30, and 8 in the radix conversions) | every row, at most 2 waived | 37 of 38 killed, M32 waived with its reason (`dv/mutants/waivers.txt`) | mutants |
+| Proofs of the issue unit                      | every property proved | 12 of 12 runs pass: 8 k-induction proofs and 4 cover runs, engine (radix conversions included), load and store operations allowed into IS in the engine runs | formal |
 | CI run (`.ci/run`), 8 cores                   | 30 min          | 9 min 52 s wall, 65.7 min user plus system time | all six |
 | CI run (`.ci/run`), 2 cores (taskset)         | 90 min, 150 min CPU | 33 min 56 s wall, 65.3 min user plus system time | all six |
 
@@ -212,6 +225,9 @@ Timing and layout:
   wire at both ends of a part, so a path through two parts is charged that
   wire twice.
 - Hold uncertainty in `syn/rdq_unit.sdc` is 20 ps against 60 ps for setup.
+- The radix conversion block `rdq_bmul_xcv` is placed and routed as one
+  part of about 27,000 cells, with its table, serial multiplier and
+  converters inside. Its own submodules were not run apart.
 - The full top is not placed or routed. The unit budgets assume 50 ps of
   wire between units, and the GDS of the units is not merged. DRC is the
   router's own check only.
@@ -237,9 +253,24 @@ Design:
   `rdq_aln_chk` and `rdq_rnd_chk` check these ranges in every top-level
   test. The sign operations pass around the datapath and reach E6 with a
   round position of 64 or more, so they are left out of the check.
-- After a trap, a cancelled divide or decimal multiply keeps its unit and
-  its pipeline slot until its result would have arrived, as the
-  specification now states. Only throughput after a trap is affected.
+- After a trap, a cancelled divide, decimal multiply or radix conversion
+  keeps its unit and its pipeline slot until its result would have arrived,
+  as the specification states. Only throughput after a trap is affected.
+- The exact-run test of the radix conversions is sound only as far as the
+  worst-case search (`make xcv-search`) is right. The datapath takes a
+  result as exact when the tested bits are all zeros or all ones down to
+  248 bits below the product's leading one, and the search bounds every
+  other source at least 2^-241.48 away from a boundary. The search takes
+  the exact floor(e2 log10 2), which the datapath's constant equals over
+  the binary128 exponent range, and each bound is pessimistic by up to one
+  bit because it divides by the largest value of its group.
+- A radix conversion's NaN result has sign 0 and payload 0 because the
+  binary multiplier hands it over that way. E4 to E8 pass a NaN's sign and
+  payload through, and no assertion checks them.
+- Reading the code, a binary128 conversion window at exponent 16241 with
+  bit 143 set that rounds up once more would wrap E6's exponent instead of
+  overflowing. The conversion datapath keeps the leading bit at 142, so only
+  an exact carry-in reaches bit 143. This is not proved.
 - `rdq_iss.v` is 863 lines, of which about 435 are statements and instance
   connections. `rdq_aln_e2.v` and `rdq_rnd_e6.v` have about 530 and 510
   lines of logic.
@@ -283,6 +314,20 @@ Verification:
   streams of `make sweep`, which runs outside CI. The every-class test keeps
   at least 1,500 operations, a length checked by replaying its random draws
   for seeds 1 to 20 outside the simulator.
+- The radix conversion tests take their expected values from the model,
+  whose own tests compare it with MPFR. Decimal tininess before rounding
+  and binary tininess after rounding are told apart only by directed tests,
+  and the model's tests round results within one decade of 10^qmin by an
+  explicit rule on MPFR's leading two digits. The conversion unit bench
+  does not exercise a flush during a conversion or the dynamic attribute,
+  which the top-level tests do. `test_top_xcv` runs every line of the exact
+  and midpoint table but not in every attribute, and the eight closest hard
+  cases of each pair. The gate-level stream was not checked for a
+  conversion.
+- The issue unit's proofs check a conversion's progress as its E4 arrival
+  exactly k cycles after IS plus the four fixed stages, not as a cycle
+  count per completion buffer entry, and the engine cover run (depth 34)
+  cannot reach a conversion's E4 cycle. The slot cover run reaches it.
 - The coverage target runs the top-level tests alone. One branch arm
   (`rdq_ddiv.v` line 467, the exact arm of the preferred exponent) is
   reached only by the unit benches, which `make coverage-units` adds outside
