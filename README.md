@@ -141,6 +141,32 @@ failure and no mismatch. Load latency has no fixed value.
 | bdiv   | 66       | 66      | 10,773     |
 | load   | 4        | 535     | 31,405     |
 
+### Conversion precision
+
+`make xcv-search` bounds, for each of the twelve pairs and every source
+exponent, the smallest non-zero distance of a source value to a rounding
+boundary of the destination, relative to the value. The table width W = 256
+keeps the product's error (below 2^-255) under every bound with at least 8
+bits to spare when the bound is 2^-247 or larger. The bounds in the
+destination's range are listed below, with the margin over the product
+error. Its results are in `rtl/gen/xcv_search.txt` and its method in
+`doc/architecture.rst` section 12.
+
+| Pair          | Bound      | Margin (bits) |
+|---------------|------------|---------------|
+| D32 to B64    | 2^-83.77   | 171.23        |
+| D32 to B128   | 2^-142.86  | 112.14        |
+| D64 to B64    | 2^-115.01  | 139.99        |
+| D64 to B128   | 2^-175.40  | 79.60         |
+| D128 to B64   | 2^-174.03  | 80.97         |
+| D128 to B128  | 2^-240.65  | 14.35         |
+| B64 to D32    | 2^-86.62   | 168.38        |
+| B64 to D64    | 2^-118.77  | 136.23        |
+| B64 to D128   | 2^-180.44  | 74.56         |
+| B128 to D32   | 2^-146.25  | 108.75        |
+| B128 to D64   | 2^-180.15  | 74.85         |
+| B128 to D128  | 2^-241.48  | 13.52         |
+
 ### Place and route
 
 `make pnr` synthesizes, places and routes each unit on its own on ASAP7 at
