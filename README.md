@@ -99,7 +99,7 @@ that measured it. Timing figures are for ASAP7 at 2353 ps (425 MHz).
 | Issue behind a conversion                     | stalls counted  | 15 adds complete behind it, then 28 (CVDB) or 32 (CVBD) stall cycles until its result, 0.59 and 0.56 per cycle over 41 adds | test |
 | Conversion table width against the worst cases | 8 bits of margin | W = 256, smallest margin 13.52 bits (binary128 to decimal128), every pair holds | xcv-search |
 | Top-level, unit and model tests               | all pass        | 471 passed, 0 failed, no known failure listed (149 model, the unit benches and the top-level modules) | test |
-| Seed sweep, 20 seeds                          | no mismatch, spread 0 | 360 tests, 849,527 operations, 0 mismatches, spread 0 for every class | sweep |
+| Seed sweep, 20 seeds                          | no mismatch, spread 0 | 400 tests, 910,977 operations, 0 mismatches, spread 0 for every class | sweep |
 | Clock, full design synthesized                | 425 MHz         | met by the layout estimate (70.8 ps), 200,286 cells; -125.3 ps before buffer repair (known issues) | synth |
 | Clock, placed and routed per unit             | 425 MHz, WC and BC, setup and hold | 25 of 25 runs pass; every net routed, 0 router violations, no negative setup or hold slack at WC or BC | pnr |
 | Routed netlists equal to the RTL              | every run       | 23 of 23 routed runs proved equal, unknown values free in every run (eight units, `rdq_iss` as its eleven parts, `rdq_bmul` as its four); the whole-unit runs of `rdq_iss` and `rdq_bmul` proved as well | pnr-equiv |
@@ -124,22 +124,26 @@ operations per random stream, where CI runs 6,000 on seed 1. The tests are
 every test of `test_top_random`, and `test_early_ack_random`,
 `test_mem_random`, `test_mem_errors`, `test_mul_random`, `test_mul_mix`,
 `test_ops_random`, `test_div_random`, `test_retire_patterns`,
-`test_retire_across_trap`, `test_reset_mid_traffic` and `test_random_pool`.
-On the release tree it ran 360 tests with 849,527 operations, and found no
-failure and no mismatch. Load latency has no fixed value.
+`test_retire_across_trap`, `test_reset_mid_traffic`, `test_random_pool`,
+`test_xcv_random` and `test_xcv_exponent_sweep`. Every random stream
+carries radix conversions. On this tree it ran 400 tests with 910,977
+operations, and found no failure and no mismatch. Load latency has no fixed
+value.
 
 | Class  | Shortest | Longest | Operations |
 |--------|----------|---------|------------|
-| pipe   | 8        | 8       | 621,565    |
-| bmul   | 13       | 13      | 7,300      |
-| fma    | 16       | 16      | 7,371      |
-| dcvt   | 13       | 13      | 53,300     |
-| dmul16 | 24       | 24      | 7,497      |
-| dmul34 | 42       | 42      | 8,469      |
-| ddiv16 | 28       | 28      | 5,529      |
-| ddiv34 | 48       | 48      | 6,751      |
-| bdiv   | 66       | 66      | 10,773     |
-| load   | 4        | 535     | 31,405     |
+| pipe   | 8        | 8       | 657,614    |
+| bmul   | 13       | 13      | 7,687      |
+| fma    | 16       | 16      | 7,506      |
+| dcvt   | 13       | 13      | 52,061     |
+| cvdb   | 42       | 42      | 10,951     |
+| cvbd   | 46       | 46      | 10,450     |
+| dmul16 | 24       | 24      | 7,582      |
+| dmul34 | 42       | 42      | 8,316      |
+| ddiv16 | 28       | 28      | 5,221      |
+| ddiv34 | 48       | 48      | 6,493      |
+| bdiv   | 66       | 66      | 10,218     |
+| load   | 4        | 288     | 30,187     |
 
 ### Conversion precision
 
