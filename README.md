@@ -98,16 +98,16 @@ that measured it. Timing figures are for ASAP7 at 2353 ps (425 MHz).
 | Binary to decimal conversion latency (CVBD)   | 48 at most, spread 0 | 46, spread 0                          | test        |
 | Issue behind a conversion                     | stalls counted  | 15 adds complete behind it, then 28 (CVDB) or 32 (CVBD) stall cycles until its result, 0.59 and 0.56 per cycle over 41 adds | test |
 | Conversion table width against the worst cases | 8 bits of margin | W = 256, smallest margin 13.52 bits (binary128 to decimal128), every pair holds | xcv-search |
-| Top-level, unit and model tests               | all pass        | 471 passed, 0 failed, no known failure listed (149 model, the unit benches and the top-level modules) | test |
+| Top-level, unit and model tests               | all pass        | 627 passed, 0 failed, no known failure listed (269 model, the unit benches and the top-level modules) | test |
 | Seed sweep, 20 seeds                          | no mismatch, spread 0 | 400 tests, 910,977 operations, 0 mismatches, spread 0 for every class | sweep |
 | Clock, full design synthesized                | 425 MHz         | met by the layout estimate (70.8 ps), 200,286 cells; -125.3 ps before buffer repair (known issues) | synth |
 | Clock, placed and routed per unit             | 425 MHz, WC and BC, setup and hold | 25 of 25 runs pass; every net routed, 0 router violations, no negative setup or hold slack at WC or BC | pnr |
 | Routed netlists equal to the RTL              | every run       | 23 of 23 routed runs proved equal, unknown values free in every run (eight units, `rdq_iss` as its eleven parts, `rdq_bmul` as its four); the whole-unit runs of `rdq_iss` and `rdq_bmul` proved as well | pnr-equiv |
 | Synthesized top, one mixed top-level test     | passes          | passes (`test_random_mixed`, 165 operations, 0 mismatches) | gls |
 | Synthesized top from X, control outputs after reset | all known | all known in each of the 64 cycles after reset (`test_top_xstart` on the netlist)                                  | gls         |
-| Line and branch coverage, top-level tests     | 90 %            | 99.9 % lines (2,453 of 2,456), 99.9 % branches (1,151 of 1,152) | coverage |
-| Cover points of the test plan                 | every point hit | 1,444 of 1,444 bins hit, none excluded | coverage |
-| Toggle coverage, top-level tests              | no target       | 96.3 % of toggle points over the shipped RTL (471,514 of 489,800, per file in the report) | coverage-toggle |
+| Line and branch coverage, top-level tests     | 90 %            | 99.8 % lines (3,315 of 3,320), 99.9 % branches (1,279 of 1,280) | coverage |
+| Cover points of the test plan                 | every point hit | 1,471 of 1,471 bins hit, none excluded | coverage |
+| Toggle coverage, top-level tests              | no target       | 96.3 % of toggle points over the shipped RTL (506,257 of 525,760, per file in the report) | coverage-toggle |
 | Mutants caught of 38 (30, and 8 in the radix conversions) | every row, at most 2 waived | 37 of 38 killed, M32 waived with its reason (`dv/mutants/waivers.txt`) | mutants |
 | Proofs of the issue unit                      | every property proved | 12 of 12 runs pass: 8 k-induction proofs and 4 cover runs, engine (radix conversions included), load and store operations allowed into IS in the engine runs | formal |
 | CI run (`.ci/run`), 8 cores                   | 30 min          | 9 min 52 s wall, 65.7 min user plus system time | all six |
