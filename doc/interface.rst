@@ -1063,8 +1063,11 @@ D64, D128 to B64            both
 D128 to B128                both
 ==========================  ==========================================
 
-An exact decimal result takes the representable exponent closest to 0
-(section 12.7). 0.5 converts to 5E-1, 1024 to 1024E+0, and 10^22 to D64 as
+An exact decimal result takes the representable exponent closest to its
+preferred exponent 0 (section 12.7). IEEE 754-2008 defines convertFormat in
+clause 5.4.2 and the rule of the closest representable exponent in clause
+5.2. A binary source has no decimal exponent to prefer, so 0 is taken, as for
+the integer conversions. 0.5 converts to 5E-1, 1024 to 1024E+0, and 10^22 to D64 as
 1000000000000000E+7. An inexact decimal result has P coefficient digits, or
 the exponent qmin when it is subnormal.
 
