@@ -7,9 +7,10 @@ microarchitecture in `doc/architecture.rst`, the design review in
 `doc/design_review.rst` and the test plan in `doc/test_plan.rst`. Software
 uses the encodings in `sw/rdq_regs.h`.
 
-This tree is release 1.0. Every feature of the specification is built, no
-data corruption or hang is known, and every figure below was measured on
-this tree and meets its target.
+This tree is release 1.1, release 1.0 with the correctly rounded conversions
+between the decimal and binary formats. Every feature of the specification
+is built, no data corruption or hang is known, and every figure below was
+measured on this tree and meets its target.
 
 ## Block diagram
 
@@ -110,8 +111,8 @@ that measured it. Timing figures are for ASAP7 at 2353 ps (425 MHz).
 | Toggle coverage, top-level tests              | no target       | 96.3 % of toggle points over the shipped RTL (506,257 of 525,760, per file in the report) | coverage-toggle |
 | Mutants caught of 38 (30, and 8 in the radix conversions) | every row, at most 2 waived | 37 of 38 killed, M32 waived with its reason (`dv/mutants/waivers.txt`) | mutants |
 | Proofs of the issue unit                      | every property proved | 12 of 12 runs pass: 8 k-induction proofs and 4 cover runs, engine (radix conversions included), load and store operations allowed into IS in the engine runs | formal |
-| CI run (`.ci/run`), 8 cores                   | 30 min          | 9 min 52 s wall, 65.7 min user plus system time | all six |
-| CI run (`.ci/run`), 2 cores (taskset)         | 90 min, 150 min CPU | 33 min 56 s wall, 65.3 min user plus system time | all six |
+| CI run (`.ci/run`), 8 cores                   | 30 min          | 15 min 15 s wall, 102.5 min user plus system time | all six |
+| CI run (`.ci/run`), 2 cores (taskset)         | 90 min, 150 min CPU | 41 min 14 s wall, 82.1 min user plus system time | all six |
 
 The latency and throughput lines are printed by `test_top_perf` and by the
 latency monitor of every top-level test as `LATENCY`, `INTERVAL` and
@@ -375,9 +376,13 @@ CI:
 
 - `.ci/run` was timed from a clean clone with an empty `HOME` on an
   otherwise idle machine, once on its 8 cores and once limited to 2 of them
-  by `taskset`. The two runs were made on trees that differ only in the
-  documents. The Verilator build of the top is the longest single step
-  (about 19 minutes of CPU time).
+  by `taskset`. Both runs were made on a tree that differs from this one
+  only in the documents. The Verilator build of the top is the longest
+  single step and sets the wall time on 8 cores (10 min 49 s of it). On 8
+  cores the jobs take more CPU time than on 2.
+- The release 1.0 tree took 65.3 min of CPU time on 2 cores here and 112 min
+  on a slower machine. If that ratio holds, this tree would take about
+  141 min there, against the limit of 150.
 
 ## Running
 
