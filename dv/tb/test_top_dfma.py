@@ -27,6 +27,7 @@ LATENCY = {"dfma16": DEFS["RDQ_LAT_DFMA16"], "dfma34": DEFS["RDQ_LAT_DFMA34"],
 CAUSE_ORDER = ((NV, CAUSE.NV), (DZ, CAUSE.DZ), (OF, CAUSE.OF), (UF, CAUSE.UF), (NX, CAUSE.NX))
 FIRST_RESULT = 16
 GROUP = 5
+READ_LAG = 2
 LEDGER_ERRORS = 30
 
 
@@ -136,34 +137,40 @@ class Ledger:
         return program
 
     def program(self, cases, enables=0):
-        """Operands of up to five cases in r0 to r14, the operations into
-        r16 upward, then their results read back. DYN cases are grouped by
-        mode so that the control register is written only on a change."""
+        """Operands of each case in one of five banks of r0 to r14, its
+        operation into r16 upward, and its result read back two cases later.
+        DYN cases are grouped by mode so that the control register is written
+        only on a change."""
         ordered = sorted(cases, key=lambda case: case.attribute[1] if case.attribute[0] == RM.DYN else -1)
         program = []
         mode = None
-        for start in range(0, len(ordered), GROUP):
-            group = ordered[start:start + GROUP]
-            placed = []
-            for slot, case in enumerate(group):
-                values = (case.a, case.b, case.c) if case.opcode == OP.FMA else (case.a,)
-                regs = [3 * slot + position for position in range(len(values))]
-                for reg, value in zip(regs, values):
-                    program += move_in(reg, value)
-                placed.append(regs + [regs[0]] * (3 - len(regs)))
-            operations = []
-            for slot, (case, regs) in enumerate(zip(group, placed)):
-                rm, wanted = case.attribute
-                if rm == RM.DYN and wanted != mode:
-                    program.append(write_control(control_value(enables, 0, wanted),
-                                                 note=f"mode {attribute_text(case.attribute)}"))
-                    mode = wanted
-                index, instr = self.operation(case, FIRST_RESULT + slot, enables)
-                instr.src0, instr.src1, instr.src2 = regs
-                program.append(instr)
-                operations.append(index)
-            for slot, index in enumerate(operations):
-                program += self.read(index, FIRST_RESULT + slot)
+        waiting = []
+        for number, case in enumerate(ordered):
+            slot = number % GROUP
+            values = (case.a, case.b, case.c) if case.opcode == OP.FMA else (case.a,)
+            regs = [3 * slot + position for position in range(len(values))]
+            halves = [move_in(reg, value) for reg, value in zip(regs, values)]
+
+            # A high half merges into the low half loaded just before it, so
+            # it waits for that write. The low halves go first, and the
+            # read-back of an older case fills the wait.
+            program += [low for low, _ in halves]
+            if len(waiting) == READ_LAG:
+                program += self.read(*waiting.pop(0))
+            program += [high for _, high in halves]
+
+            rm, wanted = case.attribute
+            if rm == RM.DYN and wanted != mode:
+                program.append(write_control(control_value(enables, 0, wanted),
+                                             note=f"mode {attribute_text(case.attribute)}"))
+                mode = wanted
+            index, instr = self.operation(case, FIRST_RESULT + slot, enables)
+            instr.src0, instr.src1, instr.src2 = regs + [regs[0]] * (3 - len(regs))
+            program.append(instr)
+            waiting.append((index, FIRST_RESULT + slot))
+
+        for index, dst in waiting:
+            program += self.read(index, dst)
         return program
 
     def check(self):
