@@ -271,7 +271,8 @@ test:
 # The random top-level tests run once per seed, outside the test targets. A
 # module:filter entry runs only the tests of that module matching the filter.
 # The sweep runs the random streams at SWEEP_RANDOM_OPS operations, longer
-# than the bench default that the test targets use.
+# than the bench default that the test targets use, and at that length the
+# decimal FMA and square root grids run whole instead of sampled.
 SWEEP_SEEDS      ?= $(shell seq 1 20)
 SWEEP_RANDOM_OPS ?= 20000
 SWEEP_TESTS      ?= test_top_random test_top_early_ack:test_early_ack_random \
@@ -282,7 +283,7 @@ SWEEP_TESTS      ?= test_top_random test_top_early_ack:test_early_ack_random \
                     test_top_reset:test_reset_mid_traffic \
                     test_top_ordering:test_random_pool \
                     test_top_xcv:test_xcv_random|test_xcv_exponent_sweep \
-                    test_top_dfma:test_dfma_random|test_dfma_alignment
+                    test_top_dfma:test_dfma_random|test_dfma_alignment|test_dfma_preferred_exponent|test_dfma_cancellation|test_dsqrt_values
 SWEEP_BUILD   := $(BUILD)/sweep
 SWEEP_MODULES := $(foreach entry,$(SWEEP_TESTS),$(firstword $(subst :, ,$(entry))))
 SWEEP_RESULTS := $(foreach seed,$(SWEEP_SEEDS),\

@@ -63,7 +63,9 @@ runs seed 1, and each test logs its seed so that a failure can be repeated.
 ``make sweep`` runs the random top-level tests once for each seed of
 ``SWEEP_SEEDS`` (1 to 20 by default) outside CI, and ``dv/sweep_summary.py``
 prints the operations, mismatches and latency spread per class of each seed.
-A failure found there is kept as a test on its seed.
+A failure found there is kept as a test on its seed. The sweep also runs the
+case grids of ``test_top_dfma`` whole, where CI runs a fixed sample of them
+(section 4).
 
 2  Test Map
 ===========
@@ -632,7 +634,12 @@ Decimal FMA and square root tests (``test_top_dfma``) are listed below. The
 scoreboard compares every report with the model, and the directed tests also
 compare each FMA and square root report and read-back result with an exact
 integer computation of the specification's result in
-``dv/tb/rdq_tb/fused.py``.
+``dv/tb/rdq_tb/fused.py``. The grids of four of them run whole when
+``RDQ_RANDOM_OPS`` is at least 20000, as in ``make sweep``. At the CI length
+every case of a grid still runs, but in three of the ten attributes, chosen in
+rotation so that each attribute meets every kind of case in each format, and
+the alignment test keeps two of the twelve length pairs and signs of each
+distance. The specification's examples run in every attribute in CI too.
 
 .. list-table::
    :header-rows: 1
@@ -642,22 +649,25 @@ integer computation of the specification's result in
      - Case
    * - ``test_dfma_preferred_exponent``
      - The exact examples of the specification in every attribute, and zero
-       operands of both signs in every operand place (row F1).
+       operands of both signs in every operand place (row F1), 386 FMAs in CI
+       and 750 in the sweep.
    * - ``test_dfma_alignment``
      - Coefficients of 1 to P digits in both multiplicands against addends at
        every distance from P + 3 digits above the product to 2P + 2 below it,
        measured between leading digits, with six length pairs per distance
-       and addends of both signs (row F2).
+       and addends of both signs (row F2), 324 FMAs in CI and 1944 in the
+       sweep.
    * - ``test_dfma_cancellation``
      - Cancellation to exact zero, to a subnormal and to the smallest
        subnormal, addends far above and far below the product, rounding
        carries at the top exponent against the clamp, products far outside
        the format, 0 x infinity with every addend, NaN order and
-       non-canonical operands, all in every attribute.
+       non-canonical operands, 280 FMAs in CI and 924 in the sweep.
    * - ``test_dsqrt_values``
      - Perfect squares at odd and even exponents, the smallest subnormal and
        the largest value, both zeros, negative values, infinities, NaNs and
-       roots next to a rounding boundary, in every attribute.
+       roots next to a rounding boundary, 310 roots in CI and 1024 in the
+       sweep.
    * - ``test_dfma_trap_enables``
      - Each of NV, OF, UF and NX enabled alone and all together, against
        FMAs that raise it and FMAs that do not. A trapping FMA writes

@@ -9,7 +9,7 @@ import cocotb
 from rdq_model.seeding import seeded
 
 import test_top_review as review
-from rdq_tb.bench import RANDOM_OPS, RESET_TO_READY, open_bench
+from rdq_tb.bench import RANDOM_OPS, RESET_TO_READY, SWEEP_LENGTH, open_bench
 from rdq_tb.encodings import (CAUSE, CAUSE_NAMES, DEFS, DZ, FMT, FORMAT_NAMES, NV, NX, OF, OP,
                               RM, UF, control_value, flag_text)
 from rdq_tb.fused import classify, fma_result, sqrt_result
@@ -29,6 +29,12 @@ FIRST_RESULT = 16
 GROUP = 5
 READ_LAG = 2
 LEDGER_ERRORS = 30
+
+# The generated grids run whole at the sweep length. Below it a case of a
+# grid keeps the attributes at these offsets from its number, so that every
+# case still runs and every attribute still meets every kind of case.
+WHOLE_GRIDS = RANDOM_OPS >= SWEEP_LENGTH
+SAMPLE_OFFSETS = (0, 3, 7)
 
 
 def one(form, coefficient=1, exponent=0, sign=0):
@@ -73,6 +79,11 @@ def fma_case(fmt, attribute, a, b, c, name):
 
 def sqrt_case(fmt, attribute, a, name):
     return Case(OP.SQRT, fmt, attribute, a, name=name)
+
+
+def sampled(fmt, number, attribute):
+    position = ATTRIBUTES.index(attribute) + (5 if fmt == FMT.D128 else 0)
+    return WHOLE_GRIDS or (position - number) % len(ATTRIBUTES) in SAMPLE_OFFSETS
 
 
 def spec_value(case, word, flags):
@@ -216,6 +227,10 @@ class Ledger:
 
 
 async def run_checked(dut, name, cases, gap=0.05, ready=0.9):
+    missing = [f"{FORMAT_NAMES[fmt]} {attribute_text(attribute)}" for fmt, _ in FORMS
+               for attribute in ATTRIBUTES
+               if not any(case.fmt == fmt and case.attribute == attribute for case in cases)]
+    assert not missing, f"{name}: no case in {', '.join(missing)}"
     bench = await open_bench(dut, name, gap=gap, ready=ready)
     ledger = Ledger(bench)
     await bench.run(ledger.program(cases))
@@ -229,7 +244,9 @@ async def run_checked(dut, name, cases, gap=0.05, ready=0.9):
 @cocotb.test()
 async def test_dfma_preferred_exponent(dut):
     """The exact results of the specification's examples in every
-    attribute, and zero operands of both signs in every operand place."""
+    attribute, and zero operands of both signs in every operand place. Each
+    placement of zeros runs in every attribute at the sweep length and in
+    three rotating attributes below it."""
     cases = []
     for attribute in ATTRIBUTES:
         cases += [
@@ -286,6 +303,7 @@ async def test_dfma_preferred_exponent(dut):
                   one(form, 1, -20), one(form, 123456, 4, 1))
         exponents = (0, -5, 7, form.qmin, form.qmax, -1)
         count = 0
+        combination = 0
         for places in ((0,), (1,), (2,), (0, 1), (0, 2), (1, 2), (0, 1, 2)):
             for signs in range(1 << len(places)):
                 for attribute in ATTRIBUTES:
@@ -294,14 +312,19 @@ async def test_dfma_preferred_exponent(dut):
                         words[place] = one(form, 0, exponents[(count + place) % len(exponents)],
                                            signs >> bit & 1)
                     count += 1
-                    cases.append(fma_case(fmt, attribute, *words,
-                                          f"zeros in {','.join(map(str, places))}"))
+                    if sampled(fmt, combination, attribute):
+                        cases.append(fma_case(fmt, attribute, *words,
+                                              f"zeros in {','.join(map(str, places))}"))
+                combination += 1
     await run_checked(dut, "test_dfma_preferred_exponent", cases)
 
 
 # ----------------------------------------------------------------------------
 # Addend against the product
 # ----------------------------------------------------------------------------
+ALIGNMENT_COMBINATIONS = 12
+
+
 def length_pairs(digits, index):
     """Multiplicand lengths for one distance: the four corners and two that
     rotate, so that every length meets every distance band."""
@@ -317,7 +340,9 @@ async def test_dfma_alignment(dut):
     2p + 2 below it, the distance measured between leading digits. Each
     distance runs six length pairs (the four corners and two that rotate)
     with an addend of each sign and a rotating length, in a rotating
-    attribute."""
+    attribute. Below the sweep length each distance keeps two of its twelve
+    pairs and signs, one addend of each sign, chosen in rotation so that
+    every length, pair and attribute still occurs in each format."""
     rng = seeded("test_dfma_alignment")
     cases = []
     for fmt, form in FORMS:
@@ -335,8 +360,9 @@ async def test_dfma_alignment(dut):
                     c = decimal_finite(form, sign, coefficient_of_length(rng, length_c),
                                top + distance - length_c)
                     attribute = ATTRIBUTES[(index + 3 * pair + sign) % len(ATTRIBUTES)]
-                    cases.append(fma_case(fmt, attribute, a, b, c,
-                                          f"distance {distance} lengths {length_a},{length_b},{length_c}"))
+                    if WHOLE_GRIDS or (2 * pair + sign - index) % ALIGNMENT_COMBINATIONS in (0, 5):
+                        cases.append(fma_case(fmt, attribute, a, b, c,
+                                              f"distance {distance} lengths {length_a},{length_b},{length_c}"))
     await run_checked(dut, "test_dfma_alignment", cases)
 
 
@@ -410,7 +436,8 @@ def cancellation_cases(fmt, form):
         noisy[place] = decimal_infinity(form, 0, trailing_junk=0x3FF, continuation_junk=0x15)
         triples.append((f"infinity with junk in s{place}", *noisy))
     return [fma_case(fmt, attribute, a, b, c, label)
-            for label, a, b, c in triples for attribute in ATTRIBUTES]
+            for number, (label, a, b, c) in enumerate(triples)
+            for attribute in ATTRIBUTES if sampled(fmt, number, attribute)]
 
 
 @cocotb.test()
@@ -419,7 +446,8 @@ async def test_dfma_cancellation(dut):
     smallest subnormal, an addend far above and far below the product,
     rounding carries against the top exponent and the clamp, products far
     outside the format, 0 x infinity with every addend, NaN order and
-    non-canonical operands, all in every attribute."""
+    non-canonical operands, all in every attribute at the sweep length and
+    in three rotating attributes below it."""
     cases = []
     for fmt, form in FORMS:
         cases += cancellation_cases(fmt, form)
@@ -471,14 +499,16 @@ def root_cases(fmt, form, rng):
             value = Fraction(root * root) * Fraction(10) ** (2 * exponent)
             operands.append((f"boundary {index} step {step}", decimal_below(form, value, step)))
     return [sqrt_case(fmt, attribute, word, label)
-            for label, word in operands for attribute in ATTRIBUTES]
+            for number, (label, word) in enumerate(operands)
+            for attribute in ATTRIBUTES if sampled(fmt, number, attribute)]
 
 
 @cocotb.test()
 async def test_dsqrt_values(dut):
     """Perfect squares at odd and even exponents, the smallest subnormal and
     the largest value, both zeros, negative values, infinities, NaNs and
-    roots next to a rounding boundary, in every attribute."""
+    roots next to a rounding boundary, in every attribute at the sweep
+    length and in three rotating attributes below it."""
     rng = seeded("test_dsqrt_values")
     cases = []
     for fmt, form in FORMS:
@@ -597,7 +627,7 @@ def followers(count, first_dst=16, note="independent"):
 async def accept_span(bench, program):
     await bench.drain()
     start = len(bench.accept_cycles)
-    await bench.run(program)
+    await bench.run(program, settle=0)
     cycles = bench.accept_cycles[start:]
     return cycles[-1] - cycles[0] + 1
 
@@ -626,7 +656,10 @@ async def test_dsqrt_early_commit(dut):
         for enable in (NV, DZ, OF, UF, NX):
             for label, value in operands:
                 must_wait = root_refused(enable, value, form)
-                await bench.run(setup_root(value) + [write_control(control_value(enable, 0, RM.RNE))])
+                # Only the measured run needs the idle cycles before it, and
+                # accept_span waits them out itself
+                await bench.run(setup_root(value) + [write_control(control_value(enable, 0, RM.RNE))],
+                                settle=0)
                 traps_before = bench.scoreboard.traps
                 program = [Instr(OP.SQRT, fmt, RM.RNE, 0, 0, 0, 10, 0,
                                  f"sqrt {label} enable {flag_text(enable)}")] + followers(40)
@@ -643,7 +676,7 @@ async def test_dsqrt_early_commit(dut):
                                     f"expected {'refused' if must_wait else 'early commit'}, "
                                     f"issue {'stalled' if stalled else 'did not stall'} "
                                     f"({span} cycles for {len(program)} operations)")
-                await bench.run([write_control(0)] + read_out(10))
+                await bench.run([write_control(0)] + read_out(10), settle=0)
     for message in failures:
         bench.error(message)
     await bench.finish()
