@@ -283,7 +283,7 @@ SWEEP_TESTS      ?= test_top_random test_top_early_ack:test_early_ack_random \
                     test_top_reset:test_reset_mid_traffic \
                     test_top_ordering:test_random_pool \
                     test_top_xcv:test_xcv_random|test_xcv_exponent_sweep \
-                    test_top_dfma:test_dfma_random|test_dfma_alignment|test_dfma_preferred_exponent|test_dfma_cancellation|test_dsqrt_values
+                    test_top_dfma:test_dfma_random|test_dfma_alignment|test_dfma_preferred_exponent|test_dfma_cancellation|test_dsqrt_values|test_dfma_trap_enables
 SWEEP_BUILD   := $(BUILD)/sweep
 SWEEP_MODULES := $(foreach entry,$(SWEEP_TESTS),$(firstword $(subst :, ,$(entry))))
 SWEEP_RESULTS := $(foreach seed,$(SWEEP_SEEDS),\

@@ -634,12 +634,13 @@ Decimal FMA and square root tests (``test_top_dfma``) are listed below. The
 scoreboard compares every report with the model, and the directed tests also
 compare each FMA and square root report and read-back result with an exact
 integer computation of the specification's result in
-``dv/tb/rdq_tb/fused.py``. The grids of four of them run whole when
-``RDQ_RANDOM_OPS`` is at least 20000, as in ``make sweep``. At the CI length
-every case of a grid still runs, but in three of the ten attributes, chosen in
-rotation so that each attribute meets every kind of case in each format, and
-the alignment test keeps two of the twelve length pairs and signs of each
-distance. The specification's examples run in every attribute in CI too.
+``dv/tb/rdq_tb/fused.py``. The grids of five of them run whole when
+``RDQ_RANDOM_OPS`` is at least 20000, as in ``make sweep``, and as a fixed
+sample at the CI length. In the sample of the preferred exponent, cancellation
+and square root grids every case still runs, but in three of the ten
+attributes, chosen in rotation so that each attribute meets every kind of case
+in each format. The specification's examples run in every attribute in CI
+too. A test fails when its cases miss an attribute in a format.
 
 .. list-table::
    :header-rows: 1
@@ -655,8 +656,10 @@ distance. The specification's examples run in every attribute in CI too.
      - Coefficients of 1 to P digits in both multiplicands against addends at
        every distance from P + 3 digits above the product to 2P + 2 below it,
        measured between leading digits, with six length pairs per distance
-       and addends of both signs (row F2), 324 FMAs in CI and 1944 in the
-       sweep.
+       and addends of both signs (row F2), 1944 FMAs in the sweep. CI keeps
+       two of the twelve length pairs and signs of each distance, an addend of
+       each sign, in rotation so that every length and attribute occurs in
+       each format (324 FMAs).
    * - ``test_dfma_cancellation``
      - Cancellation to exact zero, to a subnormal and to the smallest
        subnormal, addends far above and far below the product, rounding
@@ -671,7 +674,8 @@ distance. The specification's examples run in every attribute in CI too.
    * - ``test_dfma_trap_enables``
      - Each of NV, OF, UF and NX enabled alone and all together, against
        FMAs that raise it and FMAs that do not. A trapping FMA writes
-       nothing.
+       nothing. CI runs every pair that traps, and each FMA once without a
+       trap under one of its other enables (64 of the 130 rounds).
    * - ``test_dsqrt_early_commit``, ``test_dsqrt_early_then_trap``
      - A square root of every operand class under each enable alone, with
        issue stalling exactly when the early commit table refuses, and an

@@ -86,6 +86,13 @@ def sampled(fmt, number, attribute):
     return WHOLE_GRIDS or (position - number) % len(ATTRIBUTES) in SAMPLE_OFFSETS
 
 
+def move_all(*loads):
+    """Register loads with every low half ahead of the high halves, because a
+    high half waits for the write of the low half it merges into."""
+    halves = [move_in(reg, value) for reg, value in loads]
+    return [low for low, _ in halves] + [high for _, high in halves]
+
+
 def spec_value(case, word, flags):
     """Guard a case against a wrong stimulus: the value the specification
     gives must be the one the case was written for."""
@@ -162,9 +169,7 @@ class Ledger:
             regs = [3 * slot + position for position in range(len(values))]
             halves = [move_in(reg, value) for reg, value in zip(regs, values)]
 
-            # A high half merges into the low half loaded just before it, so
-            # it waits for that write. The low halves go first, and the
-            # read-back of an older case fills the wait.
+            # The read-back of an older case fills the wait of the high halves
             program += [low for low, _ in halves]
             if len(waiting) == READ_LAG:
                 program += self.read(*waiting.pop(0))
@@ -527,6 +532,9 @@ async def test_dsqrt_values(dut):
 # ----------------------------------------------------------------------------
 # Traps on FMA flags
 # ----------------------------------------------------------------------------
+TRAP_ENABLES = (NV, OF, UF, NX, NV | OF | UF | NX)
+
+
 def trap_cases(fmt, form):
     """Operands that raise each flag an FMA can raise, and neighbours that
     do not."""
@@ -553,21 +561,32 @@ def trap_cases(fmt, form):
 async def test_dfma_trap_enables(dut):
     """Each flag an FMA can raise (NV, OF, UF, NX) enabled alone and all
     together, against operands that raise it and operands that do not. An
-    FMA with an enabled flag traps with its cause and writes nothing."""
+    FMA with an enabled flag traps with its cause and writes nothing. Below
+    the sweep length every pair that traps runs, and each operand case runs
+    without a trap under one of its other enables, in rotation."""
     bench = await open_bench(dut, "test_dfma_trap_enables", ready=0.9, ack_delay=(0, 4))
     ledger = Ledger(bench)
     for fmt, form in FORMS:
-        for index, enables in enumerate((NV, OF, UF, NX, NV | OF | UF | NX)):
-            for number, (label, a, b, c) in enumerate(trap_cases(fmt, form)):
+        rounds = []
+        for number, (label, a, b, c) in enumerate(trap_cases(fmt, form)):
+            quiet = []
+            for index, enables in enumerate(TRAP_ENABLES):
                 attribute = STATIC_ATTRIBUTES[(index + number) % len(STATIC_ATTRIBUTES)]
                 case = fma_case(fmt, attribute, a, b, c, f"{label} enables {flag_text(enables)}")
-                program = [write_control(control_value(enables, 0, RM.RNE))]
-                program += move_in(FIRST_RESULT, 0x5A5A_0000_1111_2222_3333_4444_5555_6666)
-                program += ledger.program([case], enables)
-                program.append(Instr(OP.MVHL, src0=24, dst=24, host=number, note="younger"))
-                await bench.run(program, settle=2)
-                await bench.run([write_control(0)] + read_out(FIRST_RESULT) + read_out(24),
-                                settle=2)
+                if WHOLE_GRIDS or reference(case)[1] & enables:
+                    rounds.append((index, number, case))
+                else:
+                    quiet.append((index, number, case))
+            if quiet:
+                rounds.append(quiet[number % len(quiet)])
+        for index, number, case in sorted(rounds, key=lambda item: item[:2]):
+            enables = TRAP_ENABLES[index]
+            program = [write_control(control_value(enables, 0, RM.RNE))]
+            program += move_in(FIRST_RESULT, 0x5A5A_0000_1111_2222_3333_4444_5555_6666)
+            program += ledger.program([case], enables)
+            program.append(Instr(OP.MVHL, src0=24, dst=24, host=number, note="younger"))
+            await bench.run(program, settle=2)
+            await bench.run([write_control(0)] + read_out(FIRST_RESULT) + read_out(24), settle=2)
     ledger.check()
     await bench.finish()
     assert bench.scoreboard.traps > 0, "no FMA trapped"
@@ -633,9 +652,8 @@ async def accept_span(bench, program):
 
 
 def setup_root(value):
-    program = move_in(0, value)
-    program += move_in(2, decimal_finite(D128, 0, 3, 0)) + move_in(3, decimal_finite(D128, 0, 5, -1))
-    return program
+    return move_all((0, value), (2, decimal_finite(D128, 0, 3, 0)),
+                    (3, decimal_finite(D128, 0, 5, -1)))
 
 
 @cocotb.test()
@@ -720,13 +738,12 @@ def running_kinds():
 
 
 def setup_running():
-    program = move_in(2, decimal_finite(D128, 0, 3, 0)) + move_in(3, decimal_finite(D128, 0, 5, -1))
-    program += move_in(4, decimal_nan(D64, 1, payload=3, signaling=True))
-    program += move_in(6, decimal_finite(D64, 0, 1234567890123457, -8))
-    program += move_in(7, decimal_finite(D64, 0, 2, 0))
-    program += move_in(8, decimal_finite(D128, 1, 10 ** 33 + 12345, -30))
-    program += move_in(9, decimal_finite(D128, 0, 3, 0))
-    return program
+    return move_all((2, decimal_finite(D128, 0, 3, 0)), (3, decimal_finite(D128, 0, 5, -1)),
+                    (4, decimal_nan(D64, 1, payload=3, signaling=True)),
+                    (6, decimal_finite(D64, 0, 1234567890123457, -8)),
+                    (7, decimal_finite(D64, 0, 2, 0)),
+                    (8, decimal_finite(D128, 1, 10 ** 33 + 12345, -30)),
+                    (9, decimal_finite(D128, 0, 3, 0)))
 
 
 @cocotb.test()
@@ -864,8 +881,8 @@ async def divide_round(bench, older, follower, offset, index):
     behind it, offered with it (offset None) or so that it reaches IS offset
     cycles from the older one's forwarding cycle. Returns the follower's
     arrival minus that cycle."""
-    await bench.run(move_in(review.QUOTIENT, review.SENTINEL)
-                    + move_in(review.READER, review.SENTINEL ^ index), settle=0)
+    await bench.run(move_all((review.QUOTIENT, review.SENTINEL),
+                             (review.READER, review.SENTINEL ^ index)), settle=0)
     bench.mark()
     start = bench.cycle
     stalls_before = bench.latency.stall_cycles
@@ -936,8 +953,8 @@ async def test_dfma_engine_slots(dut):
             meet = review.LATENCY[first_label] - review.LATENCY[second_label]
             offsets = sorted({1} | {offset for offset in (meet - 1, meet, meet + 1) if offset > 1})
             for offset in offsets:
-                program = move_in(review.FIRST_RESULT, review.SENTINEL)
-                program += move_in(review.SECOND_RESULT, review.SENTINEL)
+                program = move_all((review.FIRST_RESULT, review.SENTINEL),
+                                   (review.SECOND_RESULT, review.SENTINEL))
                 program += [first(review.FIRST_RESULT)] + review.fillers(offset - 1)
                 program += [second(review.SECOND_RESULT)] + review.fillers(6, start=offset)
                 program += read_out(review.FIRST_RESULT) + read_out(review.SECOND_RESULT)
