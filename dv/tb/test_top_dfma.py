@@ -31,8 +31,9 @@ READ_LAG = 2
 LEDGER_ERRORS = 30
 
 # The generated grids run whole at the sweep length. Below it a case of a
-# grid keeps the attributes at these offsets from its number, so that every
-# case still runs and every attribute still meets every kind of case.
+# grid keeps the attributes at these offsets from its number, shifted by five
+# in decimal128, so that every case still runs and every attribute still
+# meets every kind of case.
 WHOLE_GRIDS = RANDOM_OPS >= SWEEP_LENGTH
 SAMPLE_OFFSETS = (0, 3, 7)
 
