@@ -29,6 +29,7 @@ module rdq_dmul_chain (
     dmul_spec_sign_e4,
     dmul_spec_pay_e4,
     dmul_spec_flags_e4,
+    chain_mon_e4,
     pak_data_e8,
     pak_flags_e8
 );
@@ -61,6 +62,7 @@ module rdq_dmul_chain (
   output wire dmul_spec_sign_e4;
   output wire [RDQ_COEF_W-1:0] dmul_spec_pay_e4;
   output wire [RDQ_FLAG_W-1:0] dmul_spec_flags_e4;
+  output wire [2:0] chain_mon_e4;
   output wire [RDQ_DATA_W-1:0] pak_data_e8;
   output wire [RDQ_FLAG_W-1:0] pak_flags_e8;
 
@@ -222,6 +224,28 @@ module rdq_dmul_chain (
       .dmul_spec_pay_e4(dmul_spec_pay_e4),
       .dmul_spec_flags_e4(dmul_spec_flags_e4)
   );
+
+  // ---------------------------------------------------------------------------
+  // Hand-over monitor
+  // ---------------------------------------------------------------------------
+  // The bench reads these three bits every cycle instead of the whole
+  // bundle. The reductions pass an X or Z bit of the bundle on, so the bench
+  // still sees it.
+  wire chain_carry_any_e4 = |{dmul_carry_e4, dmul_cin_e4};
+  wire chain_bundle_any_e4 = |{dmul_sum_e4,
+                               dmul_carry_e4,
+                               dmul_cin_e4,
+                               dmul_sticky_e4,
+                               dmul_sign_e4,
+                               dmul_exp_e4,
+                               dmul_pref_e4,
+                               dmul_spec_e4,
+                               dmul_spec_class_e4,
+                               dmul_spec_sign_e4,
+                               dmul_spec_pay_e4,
+                               dmul_spec_flags_e4};
+
+  assign chain_mon_e4 = {dmul_valid_e4, chain_carry_any_e4, chain_bundle_any_e4};
 
   // ---------------------------------------------------------------------------
   // Adder, rounder and pack

@@ -255,7 +255,9 @@ class Bench:
         self.inputs = {name: getattr(dut, name) for name in self.idle}
         self.outputs = {name: getattr(dut, name)._handle for name in
                         BUNDLE + ("dmul_valid_e4", "pak_data_e8", "pak_flags_e8")}
+        self.monitor = dut.chain_mon_e4._handle
         self.driven = {}
+        self.idle_driven = False
 
     def read(self, name):
         text = self.outputs[name].get_signal_val_binstr()
@@ -322,6 +324,26 @@ class Bench:
         assert not self.failures, f"{len(self.failures)} mismatches"
 
     def observe(self):
+        # Valid and the OR of the carry and of the whole bundle come in one
+        # read. Only a cycle that is not clean reads the signals one by one,
+        # which records exactly the failures it would have found anyway.
+        cycle = self.cycle
+        monitor = self.monitor.get_signal_val_binstr()
+        expected = cycle in self.valid_expected
+        if monitor == ("100" if expected else "000") or (expected and monitor == "101"):
+            self.valid_seen += expected
+        else:
+            self.observe_signals()
+        op = self.checks.get(cycle)
+        if op is not None:
+            self.checked += 1
+            got = (self.read("pak_data_e8"), self.read("pak_flags_e8"))
+            exp = (op["data"], op["flags"])
+            if got != exp:
+                self.failures.append((op["text"], f"data {got[0]:#x} flags {got[1]:#x}",
+                                      f"data {exp[0]:#x} flags {exp[1]:#x}"))
+
+    def observe_signals(self):
         cycle = self.cycle
         valid = self.read("dmul_valid_e4")
         self.valid_seen += valid
@@ -335,29 +357,28 @@ class Bench:
             if busy:
                 self.failures.append((f"cycle {cycle}", f"{busy} set without valid",
                                       "bundle zero"))
-        op = self.checks.get(cycle)
-        if op is not None:
-            self.checked += 1
-            got = (self.read("pak_data_e8"), self.read("pak_flags_e8"))
-            exp = (op["data"], op["flags"])
-            if got != exp:
-                self.failures.append((op["text"], f"data {got[0]:#x} flags {got[1]:#x}",
-                                      f"data {exp[0]:#x} flags {exp[1]:#x}"))
 
     def drive(self):
-        values = dict(self.idle)
         cycle = self.cycle
         e1 = self.drive_e1.get(cycle)
+        e4 = self.drive_e4.get(cycle)
+        flush = cycle in self.flushes
+        if e1 is None and e4 is None and not flush:
+            if not self.idle_driven:
+                self.write(self.idle)
+                self.idle_driven = True
+            return
+        self.idle_driven = False
+        values = dict(self.idle)
         if e1 is not None:
             values.update(iss_valid_e1=1, iss_opcode_e1=e1["opcode"], iss_format_e1=e1["fmt"],
                           iss_rm_e1=e1["rm"], iss_src0_e1=e1["a"], iss_src1_e1=e1["b"])
             if "iss_src2_e1" in self.idle:
                 values["iss_src2_e1"] = e1["c"]
-        e4 = self.drive_e4.get(cycle)
         if e4 is not None:
             values.update(iss_valid_e4=1, iss_opcode_e4=e4["opcode"], iss_format_e4=e4["fmt"],
                           iss_rm_e4=e4["rm"])
-        if cycle in self.flushes:
+        if flush:
             values["iss_flush"] = 1
         self.write(values)
 
