@@ -182,9 +182,10 @@ async def run_stream(dut, ops, name, gap=0, cancels=()):
     checked = 0
     timing_errors = []
     e1_at = {op["issue"] + 1: index for index, op in enumerate(ops)}
+    valid_handle = PINS.handle(dut, "ddiv_valid_e4")._handle
     for now in range(1, end + 1):
         await FallingEdge(dut.clk)
-        valid = PINS.read(dut, "ddiv_valid_e4")
+        valid = int(valid_handle.get_signal_val_binstr(), 2)
         if valid != (now in valid_due):
             timing_errors.append(f"cycle {now}: ddiv_valid_e4={valid}, expected {int(now in valid_due)}")
         if now in e8_due:
@@ -193,8 +194,14 @@ async def run_stream(dut, ops, name, gap=0, cancels=()):
             checked += 1
             if PINS.read(dut, "chain_valid_e8") != 1 or got != (op["result"], op["flags"]):
                 failures.append((op["text"], got, (op["result"], op["flags"])))
-        drive(dut, ops[e1_at[now]] if now in e1_at else None)
-        PINS.write(dut, "iss_div_cancel", 1 if now in cancel_cycles else 0)
+        # The inputs change only in an E1 or cancel cycle and the one after
+        # it, and every other write would repeat the value already driven.
+        if now in e1_at:
+            drive(dut, ops[e1_at[now]])
+        elif now - 1 in e1_at:
+            drive(dut, None)
+        if now in cancel_cycles or now - 1 in cancel_cycles:
+            PINS.write(dut, "iss_div_cancel", 1 if now in cancel_cycles else 0)
     drive(dut, None)
     PINS.write(dut, "iss_div_cancel", 0)
 
