@@ -2,6 +2,7 @@
 # test_dmul.py : decimal multiplier chain testbench
 # ============================================================================
 
+import os
 from pathlib import Path
 
 import cocotb
@@ -22,6 +23,12 @@ K = {(defs.OP_MUL, defs.FMT_D64): defs.LAT_DMUL16 - 4,
 FORMATS = {defs.FMT_D64: DEC64, defs.FMT_D128: DEC128}
 ALL_RM = (defs.RM_RNE, defs.RM_RTZ, defs.RM_RUP, defs.RM_RDN, defs.RM_RNA)
 PIPE_TAIL = 4
+
+# The FMA streams and grids run whole when RDQ_RANDOM_OPS is at the sweep
+# length (make test-unit UNIT=dmul RDQ_RANDOM_OPS=20000) and in proportion
+# below it, so CI at 6000 runs about a third of them.
+RANDOM_OPS = int(os.environ.get("RDQ_RANDOM_OPS", 6000))
+FULL_OPS = 20000
 
 IDLE = dict(iss_valid_e1=0, iss_opcode_e1=0, iss_format_e1=0, iss_rm_e1=0, iss_src0_e1=0,
             iss_src1_e1=0, iss_src2_e1=0, iss_flush=0, iss_valid_e4=0, iss_opcode_e4=0,
@@ -227,6 +234,16 @@ FOLD_BINS = ("special", "both zero", "zero product", "zero addend", "addend far 
              "addend above", "overlap", "addend below product", "addend far below",
              "effective subtraction", "effective addition", "exact zero sum", "rounded to zero",
              "subnormal result", "overflow", "underflow")
+
+
+def sized(full, least):
+    """A count that is full at the sweep length, never below least."""
+    return max(least, full * RANDOM_OPS // FULL_OPS)
+
+
+def stride():
+    """Step through a grid: 1 at the sweep length, 3 at 6000."""
+    return max(1, FULL_OPS // max(RANDOM_OPS, 1))
 
 
 # ----------------------------------------------------------------------------
@@ -775,16 +792,17 @@ async def test_fma_spec_examples(dut):
 @cocotb.test()
 async def test_fma_short_coefficients(dut):
     """Multiplicands of 1 to P digits against addends from P + 3 places above
-    the product's leading digit to 2P + 2 below it. In decimal64 every
-    distance meets every length of the first multiplicand, in decimal128
-    every third length, rotating with the distance, to keep the run short.
-    The other length moves with the distance, and the two swap at random,
-    so that most length pairs occur too."""
+    the product's leading digit to 2P + 2 below it. At the sweep length
+    every distance meets every length of the first multiplicand in
+    decimal64 and every third length in decimal128, rotating with the
+    distance. CI steps three times as far. The other length moves with the
+    distance, and the two swap at random, so that most length pairs occur
+    too."""
     rng = seeded("test_fma_short_coefficients", dut._log)
     ops = []
     for fmt in (defs.FMT_D64, defs.FMT_D128):
         p = FORMATS[fmt].digits
-        step = 1 if fmt == defs.FMT_D64 else 3
+        step = (1 if fmt == defs.FMT_D64 else 3) * stride()
         for distance in range(p + 3, -(2 * p + 3), -1):
             for da in range(1 + distance % step, p + 1, step):
                 db = (da + distance) % p + 1
@@ -891,12 +909,13 @@ def cancel_ops(rng, fmt, rm):
 @cocotb.test()
 async def test_fma_cancellation(dut):
     """Effective subtractions that cancel to a small number, to a subnormal,
-    to the smallest subnormal and to exact zero, every attribute."""
+    to the smallest subnormal and to exact zero, every attribute. Each
+    attribute takes two sets at the sweep length and one in CI."""
     rng = seeded("test_fma_cancellation", dut._log)
     ops = []
     for fmt in (defs.FMT_D64, defs.FMT_D128):
         for rm in ALL_RM:
-            for _ in range(2):
+            for _ in range(sized(2, 1)):
                 ops.extend(cancel_ops(rng, fmt, rm))
     _, fold = await run_ops(dut, "test_fma_cancellation", ops)
     missing = [name for name in ("exact zero sum", "subnormal result", "underflow")
@@ -958,7 +977,9 @@ async def test_fma_zeros(dut):
 @cocotb.test()
 async def test_fma_range(dut):
     """Products far above and below the format, overflow, fold-down, and a
-    rounding carry into digit P + 1 at the top exponent."""
+    rounding carry into digit P + 1 at the top exponent. Each attribute
+    takes six random products near each end at the sweep length and two in
+    CI."""
     rng = seeded("test_fma_range", dut._log)
     ops = []
     for fmt in (defs.FMT_D64, defs.FMT_D128):
@@ -1002,7 +1023,7 @@ async def test_fma_range(dut):
                                           "fold to preferred"))
                 ops.append(fma_finite(fmt, rm, (sa, 5, qmax), (0, 2, 0), (sa, 1, qmax),
                                       "fold sum"))
-            for _ in range(6):
+            for _ in range(sized(6, 2)):
                 a, b = product_near(rng, fmt, qmax + rng.randrange(-2 * p, 2 * p))
                 c = (rng.getrandbits(1), coef_of(rng, rng.randrange(1, p + 1)),
                      rng.randrange(qmax - 2 * p, qmax + 1))
@@ -1063,9 +1084,10 @@ async def test_fma_specials(dut):
 @cocotb.test()
 async def test_fma_random(dut):
     """Random operands of every class in both formats and every attribute,
-    a third of the addends cut from the product."""
+    a third of the addends cut from the product. The stream holds 800
+    operations at the sweep length and 240 in CI."""
     rng = seeded("test_fma_random", dut._log)
-    _, fold = await run_ops(dut, "test_fma_random", random_fma_ops(rng, 800))
+    _, fold = await run_ops(dut, "test_fma_random", random_fma_ops(rng, sized(800, 200)))
     missing = [name for name in ("special", "zero product", "zero addend", "addend far above",
                                  "overlap", "addend far below", "effective subtraction",
                                  "effective addition", "overflow") if not fold[name]]
@@ -1075,10 +1097,11 @@ async def test_fma_random(dut):
 @cocotb.test()
 async def test_fma_mixed(dut):
     """Multiplies and FMAs of both formats back to back, each issued in the
-    first cycle the multiplier is free, with other operations in every cycle."""
+    first cycle the multiplier is free, with other operations in every cycle.
+    The stream holds 300 operations at the sweep length and 90 in CI."""
     rng = seeded("test_fma_mixed", dut._log)
     ops = []
-    for _ in range(300):
+    for _ in range(sized(300, 90)):
         ops.extend(random_fma_ops(rng, 1) if rng.random() < 0.5 else random_ops(rng, 1))
     await run_ops(dut, "test_fma_mixed", ops, gap=(0, 0), others=1.0)
 
@@ -1086,10 +1109,11 @@ async def test_fma_mixed(dut):
 @cocotb.test()
 async def test_fma_flush(dut):
     """A trap flush of an FMA at E1, E2, an iteration and the last cycles
-    before E4, each followed by an operation that must come out right."""
+    before E4, each followed by an operation that must come out right. Each
+    point is met 12 times at the sweep length and 4 times in CI."""
     rng = seeded("test_fma_flush", dut._log)
     ops = []
-    for _ in range(12):
+    for _ in range(sized(12, 4)):
         for fmt in (defs.FMT_D64, defs.FMT_D128):
             k = K[defs.OP_FMA, fmt]
             for at in (1, 2, 3, rng.randrange(4, k - 4), k - 4, k - 3, k - 2, k - 1):
