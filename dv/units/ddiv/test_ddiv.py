@@ -3,6 +3,7 @@
 # ============================================================================
 
 import math
+import os
 from pathlib import Path
 
 import cocotb
@@ -22,6 +23,17 @@ OFFSET = {(defs.OP_DIV, defs.FMT_D64): defs.LAT_DDIV16 - 4,
           (defs.OP_SQRT, defs.FMT_D128): defs.LAT_DSQRT34 - 4}
 ALL_RM = (defs.RM_RNE, defs.RM_RTZ, defs.RM_RUP, defs.RM_RDN, defs.RM_RNA)
 PIPE_TAIL = 4
+
+# The square root streams run whole when RDQ_RANDOM_OPS is at the sweep
+# length (make test-unit UNIT=ddiv RDQ_RANDOM_OPS=20000) and in proportion
+# below it, so CI at 6000 runs about a third of them.
+RANDOM_OPS = int(os.environ.get("RDQ_RANDOM_OPS", 6000))
+FULL_OPS = 20000
+
+
+def sized(full, least):
+    """A count that is full at the sweep length, never below least."""
+    return max(least, full * RANDOM_OPS // FULL_OPS)
 
 
 # ----------------------------------------------------------------------------
@@ -538,10 +550,12 @@ def square_ops(rng, fmt_code, count):
 
 @cocotb.test()
 async def test_sqrt_perfect_squares(dut):
-    """Exact roots in both formats and every attribute."""
+    """Exact roots in both formats and every attribute, 300 of each format
+    at the sweep length and 90 in CI."""
     await start(dut)
     rng = seeded("ddiv/sqrt_perfect_squares", dut._log)
-    ops = square_ops(rng, defs.FMT_D64, 300) + square_ops(rng, defs.FMT_D128, 300)
+    count = sized(300, 90)
+    ops = square_ops(rng, defs.FMT_D64, count) + square_ops(rng, defs.FMT_D128, count)
     odd = sum(1 for op in ops if decode(FORMATS[op["fmt"]], op["a"]).exponent % 2)
     assert 0 < odd < len(ops), "perfect squares need odd and even exponents"
     assert not any(op["flags"] for op in ops), "a perfect square came out inexact"
@@ -644,10 +658,12 @@ def random_sqrt_ops(rng, fmt_code, count):
 
 @cocotb.test()
 async def test_sqrt_random(dut):
-    """Random radicands of every class and length in both formats."""
+    """Random radicands of every class and length in both formats, 800 of
+    each format at the sweep length and 240 in CI."""
     await start(dut)
     rng = seeded("ddiv/sqrt_random", dut._log)
-    ops = random_sqrt_ops(rng, defs.FMT_D64, 800) + random_sqrt_ops(rng, defs.FMT_D128, 800)
+    count = sized(800, 240)
+    ops = random_sqrt_ops(rng, defs.FMT_D64, count) + random_sqrt_ops(rng, defs.FMT_D128, count)
     rng.shuffle(ops)
     await run_stream(dut, ops, "sqrt random")
 
