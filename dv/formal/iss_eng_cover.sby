@@ -2,6 +2,7 @@
 mode cover
 depth 34
 timeout 1800
+vcd_sim on
 
 [engines]
 smtbmc yices

@@ -2,6 +2,7 @@
 mode cover
 depth 48
 timeout 600
+vcd_sim on
 
 [engines]
 smtbmc yices
