@@ -389,7 +389,9 @@ and the square root plan drew no finding.
      - ``test_top_dfma`` (``test_dfma_preferred_exponent``) and unit bench
        ``test_dmul`` (``test_fma_spec_examples``, ``test_fma_zeros``): both
        cases, FMA(0E-5, 1, 7) giving 700000E-5, FMA(2, 3, 0E5) giving 6E0,
-       and zeros of both signs in every operand place under every attribute
+       and zeros of both signs in every operand place, under the five static
+       attributes in the unit bench and, at top level, under three rotating
+       attributes per case in CI and all ten in ``make sweep``
    * - F2
      - Decimal64 FMA(1E0, 1E0, 1E-5). The decimal multiply builds its product
        unnormalized and uses the leading-zero counts only in its window cycle.

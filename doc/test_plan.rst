@@ -762,6 +762,15 @@ the square root tests ``test_sqrt_spec_cases``, ``test_sqrt_perfect_squares``,
 ``test_sqrt_rounding``, ``test_sqrt_range``, ``test_sqrt_random`` and
 ``test_sqrt_mixed`` (divides and square roots back to back, with cancels).
 Both benches drive the real adder, rounder and pack against the model.
+The FMA random, mixed and flush streams, the cancellation sets, the random
+products of ``test_fma_range``, the length grid of
+``test_fma_short_coefficients``, ``test_sqrt_random`` and
+``test_sqrt_perfect_squares`` scale with ``RDQ_RANDOM_OPS``. They run at about
+a third of their full size at the CI length of 6000 and whole from 20000
+(``make test-unit UNIT=dmul RDQ_RANDOM_OPS=20000``, and ``UNIT=ddiv``).
+``test_fma_case_table``, the square root case table, ``test_sqrt_mixed``, the
+zero, special and alignment grids and every test of the two benches from
+before decimal FMA and square root always run whole.
 
 5  Datapath Range Assertions
 ============================

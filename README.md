@@ -151,9 +151,13 @@ every test of `test_top_random`, and `test_early_ack_random`,
 `test_mem_random`, `test_mem_errors`, `test_mul_random`, `test_mul_mix`,
 `test_ops_random`, `test_div_random`, `test_retire_patterns`,
 `test_retire_across_trap`, `test_reset_mid_traffic`, `test_random_pool`,
-`test_xcv_random`, `test_xcv_exponent_sweep`, `test_dfma_random` and
-`test_dfma_alignment`. Every random stream carries radix conversions and
-decimal FMA and square root. On this tree it ran 440 tests with 1,287,546
+`test_xcv_random`, `test_xcv_exponent_sweep`, `test_dfma_random`,
+`test_dfma_alignment`, `test_dfma_preferred_exponent`,
+`test_dfma_cancellation`, `test_dsqrt_values` and `test_dfma_trap_enables`.
+At this length the five grids of `test_top_dfma` run whole, where CI runs a
+fixed sample of each (every case, in three of the ten attributes).
+Every random stream carries radix conversions and decimal FMA and square
+root. On this tree it ran 440 tests with 1,287,546
 operations in 15 min 20 s on 6 cores, and found no failure and no mismatch.
 Load latency has no fixed value.
 
@@ -427,8 +431,12 @@ Verification:
   directed tests of `test_top_dfma`, the unit benches and the model's own
   tests carry most of the FMA and square root cases. The alignment grid of
   `test_top_dfma` runs every addend distance from P + 3 above to 2P + 2
-  below the product with six multiplicand-length pairs each, not every
-  pair of lengths.
+  below the product with six multiplicand-length pairs each in the sweep,
+  and two of them in CI, not every pair of lengths. In CI the cases of the
+  preferred exponent, cancellation and square root grids run in three of
+  the ten attributes each, and the FMA and square root streams of the
+  decimal multiplier and divider unit benches at about a third of their
+  full length.
 - The gate-level stream carried one decimal64 FMA and three decimal square
   roots, counted by replaying its draws, and no decimal128 FMA.
 - The benches read and write signals through internals of cocotb 2.1.0,
