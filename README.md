@@ -431,8 +431,9 @@ Verification:
   directed tests of `test_top_dfma`, the unit benches and the model's own
   tests carry most of the FMA and square root cases. The alignment grid of
   `test_top_dfma` runs every addend distance from P + 3 above to 2P + 2
-  below the product with six multiplicand-length pairs each in the sweep,
-  and two of them in CI, not every pair of lengths. In CI the cases of the
+  below the product with six multiplicand-length pairs and both addend
+  signs each in the sweep, and two of these twelve in CI, not every pair of
+  lengths. In CI the cases of the
   preferred exponent, cancellation and square root grids run in three of
   the ten attributes each, and the FMA and square root streams of the
   decimal multiplier and divider unit benches at about a third of their
