@@ -9,7 +9,7 @@ import sys
 from pathlib import Path
 
 import cocotb_tools.runner as runner_module
-from cocotb_tools.runner import get_runner
+from cocotb_tools.runner import Verilator, get_runner
 
 ROOT = Path(__file__).resolve().parents[1]
 
@@ -17,11 +17,24 @@ ROOT = Path(__file__).resolve().parents[1]
 # ----------------------------------------------------------------------------
 # Build
 # ----------------------------------------------------------------------------
+# The runner always adds --public-flat-rw, which keeps every net out of
+# Verilator's optimizations. This build leaves it to the options it is given,
+# and sets the make variables of the C++ compile (OPT_FAST and the like).
+class CoverageVerilator(Verilator):
+    def _build_command(self):
+        verilate, compile_cpp = super()._build_command()
+        if "--public-flat-rw" not in verilate:
+            raise RuntimeError("the runner's Verilator command has changed, see cov_run.py")
+        verilate.remove("--public-flat-rw")
+        return [verilate, compile_cpp + self.make_options]
+
+
 def build(args):
     # The top's model is the longest build of a CI run, so its C++ compile
     # takes every core this process may use rather than the runner's four.
     runner_module.MAX_PARALLEL_BUILD_JOBS = len(os.sched_getaffinity(0))
-    runner = get_runner("verilator")
+    runner = CoverageVerilator()
+    runner.make_options = args.make_options
     runner.build(
         build_args=args.arguments,
         hdl_toplevel=args.toplevel,
@@ -89,6 +102,8 @@ def main():
     build_command = commands.add_parser("build")
     build_command.add_argument("--toplevel", required=True)
     build_command.add_argument("--build-dir", required=True)
+    build_command.add_argument("--make", dest="make_options", action="append", default=[],
+                               help="variable setting for the make of the C++ model")
     build_command.add_argument("arguments", nargs=argparse.REMAINDER,
                                help="Verilator options and sources, after --")
 

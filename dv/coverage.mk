@@ -20,13 +20,29 @@ COV_TOGGLE   ?= 0
 COV_UNITS    ?= 0
 COV_PARALLEL ?= $(if $(filter -j%,$(MAKEFLAGS)),,-j$(or $(JOBS),2))
 
+# Public nets
+# Every net of the top build is public, as cocotb's runner makes it. With
+# COV_PUBLIC=dv/coverage_top.vlt only the ports and observation nets are,
+# and the top builds and runs several times faster. The checkers then fail
+# at the clock edge at time 0 with seed 1, because that edge samples the
+# random start values, which depend on the nets the build keeps. The
+# testbench gives the flops no reset edge before it.
+COV_PUBLIC   ?= --public-flat-rw
+
+# C++ compile
+# The model is compiled with -O1 rather than Verilator's -Os, which takes
+# about a quarter less compile time for slightly slower runs.
+COV_CXX_OPT  ?= OPT_FAST=-O1
+
 # Unknown values start random, as the four-state runs start from X.
 COV_FLAGS    := --coverage-line --assert --x-assign unique --x-initial unique \
                 -I$(COV_INCLUDE) dv/coverage.vlt
 # Only the top-level build collects the cover points of the bound checkers.
 # Toggles have no target and lengthen the top's build, so they are collected
 # only by coverage-toggle, in a build of its own.
-COV_TOP_FLAGS := $(COV_FLAGS) --coverage-user $(if $(filter 0,$(COV_TOGGLE)),,--coverage-toggle)
+COV_TOP_FLAGS := $(COV_FLAGS) --coverage-user $(if $(filter 0,$(COV_TOGGLE)),,--coverage-toggle) \
+                 $(COV_PUBLIC)
+COV_UNIT_FLAGS := $(COV_FLAGS) --public-flat-rw
 COV_MAKEFILE := $(firstword $(MAKEFILE_LIST))
 COV_RUN      := timeout --kill-after=30 $(COV_TIMEOUT) $(COV_PYTHON) dv/cov_run.py
 
@@ -36,7 +52,7 @@ cov_srcs_of  = $(foreach word,$(filter-out -f,$(1)),$(word) \
                $(if $(filter %.f,$(word)),$(call cov_rtl_of,$(word))))
 COV_TOP_SRCS := $(call cov_rtl_of,$(COV_TOP_LIST)) $(call cov_rtl_of,$(COV_CHK_LIST)) \
                 $(wildcard $(COV_INCLUDE)/*.vh)
-COV_DEPS     := dv/coverage.mk dv/coverage.vlt dv/cov_run.py
+COV_DEPS     := dv/coverage.mk dv/coverage.vlt dv/coverage_top.vlt dv/cov_run.py
 COV_EXCLUSIONS := dv/cover_exclusions.txt
 
 # ----------------------------------------------------------------------------
@@ -48,7 +64,8 @@ COV_TOP_RESULTS := $(foreach test,$(COV_TOP_TESTS),$(COV_BUILD)/top/$(test)/resu
 $(COV_BUILD)/top/obj/build.done: $(COV_TOP_LIST) $(COV_CHK_LIST) $(COV_TOP_SRCS) $(COV_DEPS)
 	@rm -f $@
 	mkdir -p $(@D)
-	$(COV_PYTHON) dv/cov_run.py build --toplevel $(COV_TOP) --build-dir $(@D) -- \
+	$(COV_PYTHON) dv/cov_run.py build --toplevel $(COV_TOP) --build-dir $(@D) \
+	    $(foreach setting,$(COV_CXX_OPT),--make $(setting)) -- \
 	    $(COV_TOP_FLAGS) -f $(COV_TOP_LIST) -f $(COV_CHK_LIST) \
 	    || { tail -n 25 $(@D)/build.log; exit 1; }
 	touch $@
@@ -75,8 +92,9 @@ $(COV_BUILD)/units/$(1)/obj/build.done: $$(call cov_srcs_of,$$($(1)_SRCS)) \
         $$(wildcard $(COV_INCLUDE)/*.vh) $(COV_DEPS)
 	@rm -f $$@
 	mkdir -p $$(@D)
-	$(COV_PYTHON) dv/cov_run.py build --toplevel $$($(1)_TOP) --build-dir $$(@D) -- \
-	    $(COV_FLAGS) $$($(1)_SRCS) || { tail -n 25 $$(@D)/build.log; exit 1; }
+	$(COV_PYTHON) dv/cov_run.py build --toplevel $$($(1)_TOP) --build-dir $$(@D) \
+	    $(foreach setting,$(COV_CXX_OPT),--make $(setting)) -- \
+	    $(COV_UNIT_FLAGS) $$($(1)_SRCS) || { tail -n 25 $$(@D)/build.log; exit 1; }
 	touch $$@
 
 $(COV_BUILD)/units/$(1)/%/results.xml: $$(cov_$(1)_obj)/build.done FORCE
