@@ -22,11 +22,12 @@ COV_PARALLEL ?= $(if $(filter -j%,$(MAKEFLAGS)),,-j$(or $(JOBS),2))
 
 # Public nets
 # Every net of the top build is public, as cocotb's runner makes it. With
-# COV_PUBLIC=dv/coverage_top.vlt only the ports and observation nets are,
-# and the top builds and runs several times faster. The checkers then fail
-# at the clock edge at time 0 with seed 1, because that edge samples the
-# random start values, which depend on the nets the build keeps. The
-# testbench gives the flops no reset edge before it.
+# COV_PUBLIC=dv/coverage_top.vlt only the nets the testbench reaches are,
+# and the top builds in a fifth and runs in about a third of the CPU time.
+# That build is not used, because checkers then fail in test_top_basic at
+# the first clock edge with seed 1. That edge samples random start values
+# that no reset edge has cleared yet, and these values depend on the nets
+# the build keeps. The full build passes that edge by chance with seed 1.
 COV_PUBLIC   ?= --public-flat-rw
 
 # C++ compile
