@@ -31,8 +31,9 @@ COV_PARALLEL ?= $(if $(filter -j%,$(MAKEFLAGS)),,-j$(or $(JOBS),2))
 COV_PUBLIC   ?= --public-flat-rw
 
 # C++ compile
-# The model is compiled with -O1 rather than Verilator's -Os, which takes
-# about a quarter less compile time for slightly slower runs.
+# The model is compiled with -O1 rather than Verilator's -Os. The top then
+# compiles in about a quarter less CPU time and runs about a tenth slower,
+# which still saves CPU time over the build and the top-level runs.
 COV_CXX_OPT  ?= OPT_FAST=-O1
 
 # Unknown values start random, as the four-state runs start from X.
