@@ -33,6 +33,19 @@ module rdq_aln_chk (
   input logic [RDQ_EXP_W-1:0] op1_exp_e2;
 
   // --------------------------------------------------------------------------
+  // First reset
+  // --------------------------------------------------------------------------
+  // Two-state runs start every flop and input at a random value. Nothing is
+  // judged before the first clock edge that samples rst_n low, and no $past
+  // reaches back before it. The declared start value of the flag is kept by
+  // the random start, because initialized variables are not randomized.
+  logic chk_reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) chk_reset_seen <= 1'b1;
+  end
+
+  // --------------------------------------------------------------------------
   // Operand kinds
   // --------------------------------------------------------------------------
   // Sign operations, moves, memory and control operations pass raw
@@ -54,19 +67,19 @@ module rdq_aln_chk (
   // bits and read their sign bits, which stay exact only within these
   // ranges. NaN and infinity operands leave by the special path.
   a_op0_dec_field :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       valid_e2 && !chk_bin_e2 && chk_fin0_e2 |-> op0_exp_e2 < CHK_DEC_LIMIT);
 
   a_op1_dec_field :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       valid_e2 && !chk_bin_e2 && chk_fin1_e2 |-> op1_exp_e2 < CHK_DEC_LIMIT);
 
   a_op0_bin_field :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       valid_e2 && chk_bin_e2 && chk_fin0_e2 |-> op0_exp_e2 < CHK_BIN_LIMIT);
 
   a_op1_bin_field :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       valid_e2 && chk_bin_e2 && chk_fin1_e2 |-> op1_exp_e2 < CHK_BIN_LIMIT);
 
 endmodule

@@ -27,22 +27,37 @@ module rdq_bdiv_chk (
   input logic [CHK_BUNDLE_W-1:0] bdiv_bundle_e4;
 
   // --------------------------------------------------------------------------
+  // First reset
+  // --------------------------------------------------------------------------
+  // Two-state runs start every flop and input at a random value. Nothing is
+  // judged before the first clock edge that samples rst_n low, and no $past
+  // reaches back before it. The declared start value of the flag is kept by
+  // the random start, because initialized variables are not randomized.
+  logic chk_reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) chk_reset_seen <= 1'b1;
+  end
+
+  // --------------------------------------------------------------------------
   // Fixed latency
   // --------------------------------------------------------------------------
   a_result_due :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       bdiv_start_e2 ##1 (!iss_div_cancel) [* (CHK_SPAN - 1)] |=> bdiv_valid_e4);
 
   a_result_started :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      bdiv_valid_e4 |-> $past(bdiv_start_e2, CHK_SPAN));
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      bdiv_valid_e4 |-> $past(chk_reset_seen && bdiv_start_e2, CHK_SPAN));
 
   // Issue starts a divide only once the previous one has left or was cancelled
   a_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) bdiv_start_e2 |-> !bdiv_busy);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      bdiv_start_e2 |-> !bdiv_busy);
 
   a_result_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) bdiv_valid_e4 |=> !bdiv_valid_e4);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      bdiv_valid_e4 |=> !bdiv_valid_e4);
 
   // --------------------------------------------------------------------------
   // Idle bundle
@@ -50,7 +65,7 @@ module rdq_bdiv_chk (
   // The divide engine ORs this bundle with the decimal one. The data flops
   // have no reset and are first cleared by the clock edge that ends reset.
   a_idle_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !$past(rst_n) || bdiv_valid_e4 || (bdiv_bundle_e4 == '0));
 
 endmodule

@@ -105,6 +105,19 @@ module rdq_bmul_chk (
   input logic spec_e4;
 
   // --------------------------------------------------------------------------
+  // First reset
+  // --------------------------------------------------------------------------
+  // Two-state runs start every flop and input at a random value. Nothing is
+  // judged before the first clock edge that samples rst_n low, and no $past
+  // reaches back before it. The declared start value of the flag is kept by
+  // the random start, because initialized variables are not randomized.
+  logic chk_reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) chk_reset_seen <= 1'b1;
+  end
+
+  // --------------------------------------------------------------------------
   // Product operands
   // --------------------------------------------------------------------------
   // The sticky bit of a folded tiny product is a constant 1, which is only
@@ -113,11 +126,11 @@ module rdq_bmul_chk (
   wire chk_live1_e2 = (op1_class_e2 == RDQ_CL_SUB) || (op1_class_e2 == RDQ_CL_NORM);
 
   a_op0_normalized :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       start_e2 && chk_live0_e2 |-> op0_sig_e2[RDQ_BSIG_W-1]);
 
   a_op1_normalized :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       start_e2 && chk_live1_e2 |-> op1_sig_e2[RDQ_BSIG_W-1]);
 
   // --------------------------------------------------------------------------
@@ -126,7 +139,7 @@ module rdq_bmul_chk (
   // Multiply, integer conversion, FMA and radix conversion share the E4
   // flops without arbitration.
   a_one_handover :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       $onehot0(done));
 
   // --------------------------------------------------------------------------
@@ -135,27 +148,27 @@ module rdq_bmul_chk (
   // A conversion holds the array from its E2 cycle to its hand-over, and
   // the operation before it has left the array by its E2 cycle.
   a_xcv_alone :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       xcv_start_e2 || xcv_run |-> !take_e2 && !busy);
 
   a_xcv_not_running :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       xcv_start_e2 |-> !xcv_run);
 
   a_xcv_iter_in_run :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       xcv_iter |-> xcv_run);
 
   a_xcv_strobe_in_run :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       xcv_sh || xcv_align |-> xcv_run);
 
   a_xcv_done_cvbd :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       xcv_start_e2 && xcv_dec_e2 ##1 !iss_flush [* (CHK_BD_DONE - 1)] |=> xcv_done);
 
   a_xcv_done_cvdb :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       xcv_start_e2 && !xcv_dec_e2 ##1 !iss_flush [* (CHK_DB_DONE - 1)] |=> xcv_done);
 
   // Cycles since the last start, for the converse
@@ -179,7 +192,7 @@ module rdq_bmul_chk (
   end
 
   a_xcv_done_timed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       xcv_done |-> chk_armed && chk_count == (chk_to_dec ? CHK_BD_COUNT : CHK_DB_COUNT));
 
   // --------------------------------------------------------------------------
@@ -193,11 +206,11 @@ module rdq_bmul_chk (
   wire chk_s_top = xcv_chunk[1];
 
   a_xcv_table_lead :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       xcv_last && xcv_live |-> xcv_chunk[CHK_CHUNK_W-1:2] == 0 && xcv_chunk[1:0] != 0);
 
   a_xcv_product_lead :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       xcv_last && xcv_live |-> (chk_s_top ? xcv_high[2:1] != 0 :
                                 !xcv_high[2] && xcv_high[1:0] != 0));
 
@@ -205,15 +218,15 @@ module rdq_bmul_chk (
   // the run field ends 135 to 229 bits above bit 262, and the integer fits
   // in 118 bits
   a_xcv_fine :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       xcv_sh && xcv_dec && xcv_live |-> xcv_fine >= 0 && xcv_fine <= 5);
 
   a_xcv_field :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       xcv_sh && xcv_dec && xcv_live |-> xcv_field >= 135 && xcv_field <= 229);
 
   a_xcv_int_fits :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       xcv_align && xcv_live |-> xcv_int_top == 0);
 
   // The integer has P + 1 or P + 2 digits after the run test
@@ -225,11 +238,11 @@ module rdq_bmul_chk (
   // A zero, infinity or NaN goes over an empty window at exponent 0, as
   // the multiply's do, so E4 takes no round position from it
   a_xcv_special_exp :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       xcv_done && !xcv_live |-> xcv_exp == '0);
 
   a_xcv_digits :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       xcv_done && xcv_dec && xcv_live |-> (xcv_bcd & chk_above) == 0 && chk_digit_p);
 
   // --------------------------------------------------------------------------
@@ -257,11 +270,11 @@ module rdq_bmul_chk (
   wire chk_at_top_e4 = chk_b128_live_e4 && $signed(exp_e4) >= CHK_B128_TOP;
 
   a_xcv_b128_exp :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       chk_b128_live_e4 |-> $signed(exp_e4) <= CHK_B128_TOP);
 
   a_xcv_b128_top :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       chk_at_top_e4 |-> !chk_w_e4[RDQ_WIN_W] &&
       !(chk_w_e4[RDQ_WIN_W-1] && &chk_w_e4[RDQ_WIN_W-2:CHK_B128_ROUND]));
 

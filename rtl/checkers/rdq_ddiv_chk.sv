@@ -88,6 +88,19 @@ module rdq_ddiv_chk (
   input logic [RDQ_EXP_W-1:0] ddiv_pref_t2;
 
   // --------------------------------------------------------------------------
+  // First reset
+  // --------------------------------------------------------------------------
+  // Two-state runs start every flop and input at a random value. Nothing is
+  // judged before the first clock edge that samples rst_n low, and no $past
+  // reaches back before it. The declared start value of the flag is kept by
+  // the random start, because initialized variables are not randomized.
+  logic chk_reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) chk_reset_seen <= 1'b1;
+  end
+
+  // --------------------------------------------------------------------------
   // Values
   // --------------------------------------------------------------------------
   // Every value below is an integer in units of 10^-35, the weight of
@@ -158,31 +171,33 @@ module rdq_ddiv_chk (
   // Fixed latency
   // --------------------------------------------------------------------------
   a_result_due_d128 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       ddiv_start_e2 && (iss_format_e2 == RDQ_FMT_D128) ##1 (!iss_div_cancel) [* (CHK_SPAN34 - 1)]
       |=> ddiv_valid_e4);
 
   a_result_due_d64 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       ddiv_start_e2 && (iss_format_e2 == RDQ_FMT_D64) ##1 (!iss_div_cancel) [* (CHK_SPAN16 - 1)]
       |=> ddiv_valid_e4);
 
   a_result_started :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       ddiv_valid_e4 |->
-      ($past(ddiv_start_e2 && (iss_format_e2 == RDQ_FMT_D128), CHK_SPAN34) ||
-       $past(ddiv_start_e2 && (iss_format_e2 == RDQ_FMT_D64), CHK_SPAN16)));
+      ($past(chk_reset_seen && ddiv_start_e2 && (iss_format_e2 == RDQ_FMT_D128), CHK_SPAN34) ||
+       $past(chk_reset_seen && ddiv_start_e2 && (iss_format_e2 == RDQ_FMT_D64), CHK_SPAN16)));
 
   // One divide or square root at a time
   a_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) ddiv_start_e2 |-> !ddiv_busy);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      ddiv_start_e2 |-> !ddiv_busy);
 
   a_result_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) ddiv_valid_e4 |=> !ddiv_valid_e4);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      ddiv_valid_e4 |=> !ddiv_valid_e4);
 
   // The bundle is ORed with the binary one, so it is zero when idle
   a_idle_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       ($past(rst_n) !== 1'b1) || ddiv_valid_e4 || (ddiv_bundle_e4 == '0));
 
   // --------------------------------------------------------------------------
@@ -190,25 +205,25 @@ module rdq_ddiv_chk (
   // --------------------------------------------------------------------------
   // Remainder bound: -2S + u < W < 2S + u, with u one unit of the last digit
   a_root_rem_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       chk_root_live |->
       (chk_rem - chk_unit < 2 * chk_root) && (chk_unit - chk_rem < 2 * chk_root));
 
   // The root so far stays in (0.9, 10)
   a_root_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       chk_root_live |-> (chk_root > 9 * pow10(CHK_QDIG - 2)) && (chk_root < pow10(CHK_QDIG)));
 
   // The estimate of 10W in tenths is low by less than 0.1112
   a_root_est_error :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       chk_root_step |->
       (chk_est <= 10 * chk_rem) && (10 * chk_rem - chk_est < 1112 * pow10(CHK_QDIG - 5)));
 
   // The digit picked lies inside its selection interval,
   // (s - 1)(2S + (s - 1)u) < 10W < (s + 1)(2S + (s + 1)u)
   a_root_select :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       chk_root_step |-> (10 * chk_rem > chk_low_bound) && (10 * chk_rem < chk_high_bound));
 
   // --------------------------------------------------------------------------
@@ -228,13 +243,13 @@ module rdq_ddiv_chk (
   end
 
   a_root_truncated :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       ddiv_tail && ddiv_sqrt && ddiv_finite |->
       (chk_final * chk_final <= chk_target) &&
       ((chk_final + 10) * (chk_final + 10) > chk_target));
 
   a_root_exact :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       ddiv_tail && ddiv_sqrt && ddiv_finite |->
       ddiv_rem_zero_tl == (chk_final * chk_final == chk_target));
 
@@ -242,13 +257,13 @@ module rdq_ddiv_chk (
   // exponent or the lowest non-zero digit, and an inexact root keeps all
   // its digits
   a_root_pref :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       ddiv_fire && ddiv_sqrt && ddiv_finite && ddiv_rem_zero_t2 |->
       ($signed(ddiv_pref_t2) <= $signed(ddiv_ideal)) &&
       ((ddiv_pref_t2 == ddiv_ideal) || (ddiv_pref_t2 == ddiv_low_t2)));
 
   a_root_inexact_pref :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       ddiv_fire && ddiv_sqrt && ddiv_finite && !ddiv_rem_zero_t2 |->
       ddiv_pref_t2 == ddiv_exp_t2);
 

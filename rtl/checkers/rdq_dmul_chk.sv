@@ -96,27 +96,40 @@ module rdq_dmul_chk (
   input logic fold_zero;
 
   // --------------------------------------------------------------------------
+  // First reset
+  // --------------------------------------------------------------------------
+  // Two-state runs start every flop and input at a random value. Nothing is
+  // judged before the first clock edge that samples rst_n low, and no $past
+  // reaches back before it. The declared start value of the flag is kept by
+  // the random start, because initialized variables are not randomized.
+  logic chk_reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) chk_reset_seen <= 1'b1;
+  end
+
+  // --------------------------------------------------------------------------
   // Hand-over timing
   // --------------------------------------------------------------------------
   // Every start reaches E4 at its class offset unless a flush cancels it
   a_mul128_timed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       mul_start_e2 && d128_e2 ##1 !iss_flush [* (CHK_MUL128 - 1)] |=> valid_e4);
 
   a_mul64_timed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       mul_start_e2 && !d128_e2 ##1 !iss_flush [* (CHK_MUL64 - 1)] |=> valid_e4);
 
   a_fma128_timed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       fma_start_e2 && d128_e2 ##1 !iss_flush [* (CHK_FMA128 - 1)] |=> valid_e4);
 
   a_fma64_timed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       fma_start_e2 && !d128_e2 ##1 !iss_flush [* (CHK_FMA64 - 1)] |=> valid_e4);
 
   a_one_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !(mul_start_e2 && fma_start_e2));
 
   // Cycles since the last start, for the converse and the busy rule
@@ -141,27 +154,27 @@ module rdq_dmul_chk (
   end
 
   a_valid_timed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       valid_e4 |-> chk_armed && chk_count == chk_due);
 
   // The unit holds one operation from its start until its result is in E4
   a_start_when_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       mul_start_e2 || fma_start_e2 |-> !chk_armed || valid_e4);
 
   // --------------------------------------------------------------------------
   // FMA sequence
   // --------------------------------------------------------------------------
   a_norm_after_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       fma_start_e2 ##1 !iss_flush |-> norm);
 
   a_fold_only_fma :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       fold_load || (|fold) |-> fma);
 
   a_fold_steps :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       $onehot0({fold_load, fold}));
 
   // --------------------------------------------------------------------------
@@ -169,27 +182,27 @@ module rdq_dmul_chk (
   // --------------------------------------------------------------------------
   // The placement steps have settled by the fold and hold through it
   a_placement_settled :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       fold_load || (|fold) |-> $stable(y_star) && $stable(base) && $stable(fma_clamp));
 
   // A clamped product is its sticky digit alone
   a_clamped_product :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       fold_load && !fma_spec && fma_clamp |-> x_field[CHK_FLD_W-1:4] == '0);
 
   // A zero product leaves no digit or sticky digit in the product field,
   // and a zero addend none in the addend field
   a_zero_product_field :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       fold_load && !fma_spec && prod_zero |-> x_field == '0);
 
   a_zero_addend_field :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       fold_load && !fma_spec && addend_zero |-> y_field == '0);
 
   // The sticky digit is 0 or 1, and only one operand can fill it
   a_sticky_digit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       fold_load && !fma_spec |-> x_field[3:1] == '0 && y_field[3:1] == '0 &&
                                  !(x_field[0] && y_field[0]));
 
@@ -220,23 +233,23 @@ module rdq_dmul_chk (
   // The leading digit sits at P + 1 unless the sum is short, when the
   // window holds all of it, or the window exponent stands at its floor
   a_lead_place :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       chk_live |-> chk_lead <= chk_place &&
                    (chk_lead == chk_place || chk_floor || (fold_shift == '0 && !sticky_e4)));
 
   // Every digit of a finite decimal64 result lies in the bits of the format
   a_digits_in_format :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       chk_fma_out && !fma_d128 |-> sum_e4[RDQ_WIN_W-1:4*(RDQ_DIG16+2)] == '0);
 
   // The round position max(2, pref - exp, qmin - exp) stays inside the
   // window
   a_round_inside :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       chk_live |-> chk_qmin - chk_exp <= CHK_LTOP_W && chk_pref - chk_exp <= CHK_LTOP_W);
 
   a_zero_exact :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       chk_fma_out && chk_lead < 0 |-> !sticky_e4 || !fold_zero);
 
   // --------------------------------------------------------------------------

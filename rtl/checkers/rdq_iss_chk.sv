@@ -165,56 +165,76 @@ module rdq_iss_chk (
   input logic [RDQ_FLAG_W-1:0] rq_fill_flags;
 
   // --------------------------------------------------------------------------
+  // First reset
+  // --------------------------------------------------------------------------
+  // Two-state runs start every flop and input at a random value. Nothing is
+  // judged before the first clock edge that samples rst_n low, and no $past
+  // reaches back before it. The declared start value of the flag is kept by
+  // the random start, because initialized variables are not randomized.
+  logic chk_reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) chk_reset_seen <= 1'b1;
+  end
+
+  // --------------------------------------------------------------------------
   // Port handshakes
   // --------------------------------------------------------------------------
   // An offered report keeps its valid and every field until it is taken.
   a_retire_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       retire_valid && !retire_ready |=> retire_valid && $stable(retire_fields));
 
   a_ready_after_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) || !issue_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      $past(rst_n) || !issue_ready);
 
   a_ready_trap :
-  assert property (@(posedge clk) disable iff (!rst_n) !trap_pending || !issue_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !trap_pending || !issue_ready);
 
   // --------------------------------------------------------------------------
   // Queue bounds
   // --------------------------------------------------------------------------
   a_iq_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) iq_count <= CHK_IQ_CNT_W'(RDQ_IQ_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      iq_count <= CHK_IQ_CNT_W'(RDQ_IQ_DEPTH));
 
   a_iq_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !(iq_push && !iq_pop && iq_count == CHK_IQ_CNT_W'(RDQ_IQ_DEPTH)));
 
   a_iq_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) !(iq_pop && iq_count == 0));
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !(iq_pop && iq_count == 0));
 
   a_rq_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       rq_count <= CHK_RQ_CNT_W'(RDQ_RQ_DEPTH) &&
       rq_count + CHK_RQ_CNT_W'(retire_valid) <= CHK_RQ_CNT_W'(RDQ_RQ_DEPTH));
 
   a_rq_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !(rq_push && rq_count + CHK_RQ_CNT_W'(retire_valid) == CHK_RQ_CNT_W'(RDQ_RQ_DEPTH)));
 
   a_rq_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rdq_iss.u_rq.rq_pop && rq_count == 0));
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !(rdq_iss.u_rq.rq_pop && rq_count == 0));
 
   // --------------------------------------------------------------------------
   // Completion buffer order
   // --------------------------------------------------------------------------
   a_cb_count :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(cb_valid) == cb_count);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      $countones(cb_valid) == cb_count);
 
   a_cb_tail :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       cb_tail == RDQ_CB_IDX_W'(cb_head + cb_count));
 
   a_cb_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) !cb_alloc || !cb_valid[cb_tail]);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !cb_alloc || !cb_valid[cb_tail]);
 
   // An undone entry commits only as the early commit of the divide in
   // flight, at the head, after a decision that allowed it, with report queue
@@ -254,20 +274,22 @@ module rdq_iss_chk (
   end
 
   a_cb_commit_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !cb_commit || (cb_valid[cb_head] && (cb_done[cb_head] || chk_early_allowed)));
 
   a_div_early_state :
-  assert property (@(posedge clk) disable iff (!rst_n) div_early == chk_div_early);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      div_early == chk_div_early);
 
   // The result of an early-committed divide goes to register port 1 and its
   // placeholder, never to the freed entry.
   a_div_early_no_entry_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !(cb_pipe_wb && div_finish && chk_div_early));
 
   a_div_fill_early :
-  assert property (@(posedge clk) disable iff (!rst_n) rq_fill == (div_finish && chk_div_early));
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      rq_fill == (div_finish && chk_div_early));
 
   // Destination of the early-committed divide, and whether a younger commit
   // has written it since
@@ -284,21 +306,21 @@ module rdq_iss_chk (
   end
 
   a_div_port1_early :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       rdq_iss.rf_wen1 == (div_finish && chk_div_early && !chk_div_overwritten));
 
   a_div_port1_reg :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !rdq_iss.rf_wen1 || rdq_iss.rf_waddr1 == chk_div_dst);
 
   // A register that the divide will still write stays pending, also after a
   // trap has discarded a younger writer of it.
   a_div_dst_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !(chk_div_early && !chk_div_overwritten) || sb_pending[chk_div_dst]);
 
   a_cb_write_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !cb_pipe_wb || (cb_valid[cb_pipe_index] && !cb_done[cb_pipe_index]));
 
   genvar entry;
@@ -306,12 +328,12 @@ module rdq_iss_chk (
     for (entry = 0; entry < RDQ_CB_DEPTH; entry++) begin : gen_entry
       // Valid entries are exactly the count entries from the head.
       a_cb_window :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
           cb_valid[entry] == (CHK_CB_CNT_W'(RDQ_CB_IDX_W'(entry - cb_head)) < cb_count));
 
       // An entry leaves only by commit at the head or by a trap.
       a_cb_kept :
-      assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen) !$past(
           rst_n
       ) || !$past(
           cb_valid[entry]
@@ -322,7 +344,8 @@ module rdq_iss_chk (
       ));
 
       a_cb_done_valid :
-      assert property (@(posedge clk) disable iff (!rst_n) !cb_done[entry] || cb_valid[entry]);
+      assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+          !cb_done[entry] || cb_valid[entry]);
     end
   endgenerate
 
@@ -337,7 +360,7 @@ module rdq_iss_chk (
       // A pending register names a valid entry that writes it, unless it
       // waits for an early-committed divide.
       a_sb_producer :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
           !sb_pending[reg_index] || sb_div[reg_index] ||
           (cb_valid[producer] && cb_write_reg[producer] &&
           cb_dst[producer*RDQ_REG_W+:RDQ_REG_W] == reg_index));
@@ -349,10 +372,12 @@ module rdq_iss_chk (
   // --------------------------------------------------------------------------
   // An engine result is loaded into E4 only when E3 holds nothing.
   a_e4_single :
-  assert property (@(posedge clk) disable iff (!rst_n) !(slot_inject && valid_e3));
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !(slot_inject && valid_e3));
 
   a_e4_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) !(pipe_issue && slot_pipe_busy));
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !(pipe_issue && slot_pipe_busy));
 
   // Arrival in the reserved cycle, k cycles after IS
   logic [CHK_CYCLE_W-1:0] chk_cycle;
@@ -387,26 +412,26 @@ module rdq_iss_chk (
   end
 
   a_engine_arrival :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !engine_e4 || engine_div_e4 || chk_arrive[index_e4] == chk_cycle);
 
   // A divide that is not cancelled arrives in E4 and leaves E8 on time, also
   // behind a trap once it has committed early.
   a_div_arrival :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !(engine_e4 && engine_div_e4) || (chk_div_live && chk_div_arrive == chk_cycle));
 
   a_div_finish_due :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       div_finish == (chk_div_live && chk_cycle == chk_div_arrive + CHK_E4_TO_E8));
 
   a_bmul_interval :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !bmul_issue || !chk_bmul_seen || chk_cycle - chk_bmul_last >= $unsigned(RDQ_II_BMUL));
 
   // A reservation never takes a record that still counts toward E4.
   a_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !engine_issue || (rdq_iss.u_slot.slot_load & rdq_iss.u_slot.slot_counting) == '0);
 
   // --------------------------------------------------------------------------
@@ -438,13 +463,13 @@ module rdq_iss_chk (
 
   // No other multiplier operation issues before the conversion's E4 cycle.
   a_xcv_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !bmul_issue || !chk_xcv_seen || chk_cycle >= chk_xcv_e4);
 
   // The conversion takes one binary multiplier record that no longer counts
   // toward E4, beside a BMUL or FMA record that may still count.
   a_xcv_record :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !xcv_issue || (rdq_iss.u_slot.slot_load[1:0] != 2'b00 &&
       rdq_iss.u_slot.slot_load[1:0] != 2'b11 &&
       (rdq_iss.u_slot.slot_load & rdq_iss.u_slot.slot_counting) == '0));
@@ -452,21 +477,22 @@ module rdq_iss_chk (
   // Its result enters E4 in the reserved cycle unless a trap cancelled it,
   // and a conversion result enters E4 at no other time.
   a_xcv_e4 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !(chk_xcv_live && chk_cycle == chk_xcv_e4) || (engine_e4 && index_e4 == chk_xcv_index));
 
   a_xcv_e4_due :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !(engine_e4 && chk_xcv_op_e4) || (chk_xcv_live && chk_cycle == chk_xcv_e4));
 
   // One divide at a time. A new one may issue in the cycle the previous one
   // leaves E8.
   a_div_single :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !div_issue || !rdq_iss.u_div.div_live_q || div_finish);
 
   a_div_early_live :
-  assert property (@(posedge clk) disable iff (!rst_n) !div_early || rdq_iss.u_div.div_live_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !div_early || rdq_iss.u_div.div_live_q);
 
   // --------------------------------------------------------------------------
   // Engine classes
@@ -515,11 +541,11 @@ module rdq_iss_chk (
   endfunction
 
   a_engine_k :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !engine_issue || engine_k == chk_class_k(chk_opcode_is, chk_format_is));
 
   a_engine_unit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !engine_issue || (chk_dmul_issue == chk_class_dmul(chk_opcode_is, chk_format_is) &&
       div_issue == chk_class_div(chk_opcode_is)));
 
@@ -552,26 +578,27 @@ module rdq_iss_chk (
   end
 
   a_dmul_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !chk_dmul_issue || !chk_dmul_held);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !chk_dmul_issue || !chk_dmul_held);
 
   a_dmul_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       rdq_iss.slot_dmul_busy == chk_dmul_held);
 
   // The result enters E4 in its reserved cycle unless a trap cancelled it,
   // and a decimal multiplier result enters E4 at no other time.
   a_dmul_e4 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !(chk_dmul_live && chk_cycle == chk_dmul_e4) || (engine_e4 && index_e4 == chk_dmul_index));
 
   a_dmul_e4_due :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !(engine_e4 && chk_dmul_op_e4) || (chk_dmul_live && chk_cycle == chk_dmul_e4));
 
   // A cancelled operation keeps its E4 cycle, so nothing else is reserved
   // into it.
   a_dmul_slot_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !(chk_dmul_held && ((pipe_issue && chk_cycle + CHK_PIPE_E4 == chk_dmul_e4) ||
       (engine_issue && chk_cycle + CHK_CYCLE_W'(engine_k) == chk_dmul_e4))));
 
@@ -597,13 +624,15 @@ module rdq_iss_chk (
   wire chk_div_slot = chk_div_seen && chk_cycle < chk_div_arrive;
 
   a_div_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !div_issue || !chk_div_held);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !div_issue || !chk_div_held);
 
   a_div_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) rdq_iss.slot_div_busy == chk_div_held);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      rdq_iss.slot_div_busy == chk_div_held);
 
   a_div_slot_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !(chk_div_slot && ((pipe_issue && chk_cycle + CHK_PIPE_E4 == chk_div_arrive) ||
       (engine_issue && chk_cycle + CHK_CYCLE_W'(engine_k) == chk_div_arrive))));
 
@@ -627,60 +656,63 @@ module rdq_iss_chk (
 
   // Store placeholders complete oldest first, and the divide fills its own.
   a_store_fill_waiting :
-  assert property (@(posedge clk) disable iff (!rst_n) !rq_store_fill || rq_store_waiting);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !rq_store_fill || rq_store_waiting);
 
   a_store_fill_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !rq_store_fill || (chk_store_reports.size() != 0 &&
       rq_pending[chk_store_reports[0]]));
 
   // The placeholder of an early commit holds only the tag until it is filled.
   a_early_report :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !chk_early_commit || rdq_iss.u_rq.rq_in[CHK_RETIRE_W-RDQ_TAG_W-1:0] == '0);
 
   a_div_fill_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) !rq_fill || rq_pending[rq_fill_index]);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !rq_fill || rq_pending[rq_fill_index]);
 
   // Only a complete report enters the retire output register.
   a_retire_complete :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !rdq_iss.u_rq.rq_pop || !rq_pending[rdq_iss.u_rq.rq_head_q]);
 
   // A complete report at the queue head is offered in the next cycle when
   // the output register is empty or being taken.
   a_retire_flow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       rq_count != '0 && !rq_pending[rdq_iss.u_rq.rq_head_q] && (!retire_valid || retire_ready)
       |=> retire_valid);
 
   // Commit is refused exactly when 64 reports are held, the one offered
   // included.
   a_rq_capacity :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       rq_full == (rq_count + CHK_RQ_CNT_W'(retire_valid) == CHK_RQ_CNT_W'(RDQ_RQ_DEPTH)));
 
   a_store_commit_space :
-  assert property (@(posedge clk) disable iff (!rst_n) !(st_commit && rq_full));
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen) !(st_commit && rq_full));
 
   // --------------------------------------------------------------------------
   // Memory queues
   // --------------------------------------------------------------------------
   a_ld_alloc_space :
-  assert property (@(posedge clk) disable iff (!rst_n) !(ld_alloc && lq_full));
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen) !(ld_alloc && lq_full));
 
   a_st_alloc_space :
-  assert property (@(posedge clk) disable iff (!rst_n) !(st_alloc && sq_full));
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen) !(st_alloc && sq_full));
 
   a_mem_alloc_trap :
-  assert property (@(posedge clk) disable iff (!rst_n) !((ld_alloc || st_alloc) && trap_take));
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !((ld_alloc || st_alloc) && trap_take));
 
   a_ld_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !ld_alloc || (ld_size != 2'd3 && (ld_addr & ((RDQ_ADDR_W'(4) << ld_size) - 1'b1)) == '0));
 
   a_st_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !st_alloc || (st_size != 2'd3 && (st_addr & ((RDQ_ADDR_W'(4) << st_size) - 1'b1)) == '0));
 
   // ==========================================================================
@@ -822,40 +854,41 @@ module rdq_iss_chk (
   // Completion buffer order and traps
   // --------------------------------------------------------------------------
   a_cb_head_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       chk_head_onehot == RDQ_CB_DEPTH'(1) << cb_head);
 
   a_cb_commit_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !cb_commit || chk_entry_seq[cb_head] == chk_commit_seq);
 
   a_cb_seq_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       chk_alloc_seq - chk_commit_seq == cb_count);
 
   a_cb_commit_frees :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !chk_commit_q || !cb_valid[chk_commit_index_q]);
 
   a_cb_commit_tag :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !cb_commit || chk_commit_tag == chk_entry_tag[cb_head]);
 
   a_cb_no_alloc_at_trap :
-  assert property (@(posedge clk) disable iff (!rst_n) !(cb_alloc && trap_take));
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen) !(cb_alloc && trap_take));
 
   a_cb_trap_empties :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !chk_trap_q || (cb_count == '0 && cb_valid == '0 && cb_head == cb_tail));
 
   a_cb_no_discarded_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) !cb_commit || !chk_discarded[cb_head]);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !cb_commit || !chk_discarded[cb_head]);
 
   // --------------------------------------------------------------------------
   // Scoreboard ownership
   // --------------------------------------------------------------------------
   a_sb_issue_wins :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !chk_race_q || (sb_pending[chk_race_reg_q] &&
       sb_producers[chk_race_reg_q*RDQ_CB_IDX_W+:RDQ_CB_IDX_W] == chk_race_index_q));
 
@@ -869,16 +902,17 @@ module rdq_iss_chk (
       wire                    writer = cb_valid[owner] && cb_write_reg[owner];
 
       a_sb_writer_pending :
-      assert property (@(posedge clk) disable iff (!rst_n) !writer || sb_pending[dst]);
+      assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+          !writer || sb_pending[dst]);
 
       // The named producer is the youngest valid writer.
       a_sb_youngest :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
           !writer || producer == RDQ_CB_IDX_W'(owner) || place < producer_place);
 
       // Entries of pipeline operations are done at allocation or by E8.
       a_cb_pipe_done :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
           !cb_valid[owner] || cb_done[owner] || !chk_entry_pipe[owner] ||
           chk_entry_age[owner] < CHK_AGE_W'(RDQ_LAT_PIPE));
     end
@@ -890,7 +924,7 @@ module rdq_iss_chk (
   // A done head commits at once, or in the cycle after a report is taken
   // from a full report queue.
   a_commit_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       chk_head_ready && !cb_commit && chk_rq_pop && !chk_early_busy |=>
       !chk_head_ready || cb_commit || chk_early_busy);
 
@@ -898,19 +932,19 @@ module rdq_iss_chk (
   // Queue contents in order
   // --------------------------------------------------------------------------
   a_iq_head_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       iq_count == '0 || chk_iq_head == chk_iq_model[0]);
 
   a_iq_second_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       iq_count != CHK_IQ_CNT_W'(2) || chk_iq_second == chk_iq_model[1]);
 
   a_rq_tail :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       chk_rq_tail == RDQ_RQ_IDX_W'(chk_rq_head + rq_count));
 
   a_rq_report_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !chk_rq_pop || (chk_report_any && retire_fields == chk_report_head));
 
 endmodule

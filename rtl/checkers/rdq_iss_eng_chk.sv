@@ -108,6 +108,19 @@ module rdq_iss_eng_chk (
   input logic valid_e3;
 
   // --------------------------------------------------------------------------
+  // First reset
+  // --------------------------------------------------------------------------
+  // Two-state runs start every flop and input at a random value. Nothing is
+  // judged before the first clock edge that samples rst_n low, and no $past
+  // reaches back before it. The declared start value of the flag is kept by
+  // the random start, because initialized variables are not randomized.
+  logic chk_reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) chk_reset_seen <= 1'b1;
+  end
+
+  // --------------------------------------------------------------------------
   // Divide reference
   // --------------------------------------------------------------------------
   // The divide leaves E8 k + 4 cycles after IS unless a trap cancels it
@@ -206,18 +219,18 @@ module rdq_iss_eng_chk (
       cb_div[cb_head] && !div_finish;
 
   a_eng_commit_undone :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       cb_commit && !cb_done[cb_head] |-> chk_early_allowed && div_early_commit);
 
   a_eng_early_commit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       div_early_commit |-> cb_commit && !cb_done[cb_head]);
 
   a_eng_early_state :
-  assert property (@(posedge clk) disable iff (!rst_n) div_early == chk_early);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen) div_early == chk_early);
 
   a_eng_div_dst_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       chk_early && !chk_over |-> sb_pending[chk_dst]);
 
   genvar reg_index;
@@ -226,7 +239,7 @@ module rdq_iss_eng_chk (
       // A register waits for the divide only as its destination, not yet
       // overwritten.
       a_eng_sb_div_owner :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
           sb_div[reg_index] |->
           sb_pending[reg_index] && chk_early && !chk_over && chk_dst == reg_index);
     end
@@ -239,12 +252,12 @@ module rdq_iss_eng_chk (
 
       // A valid writer in the buffer keeps the divide off its register.
       a_eng_sb_writer_owner :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
           cb_valid[entry] && cb_write_reg[entry] |-> sb_pending[dst] && !sb_div[dst]);
 
       // An undone divide entry is the divide in flight before early commit.
       a_eng_cb_div_entry :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
           cb_valid[entry] && cb_div[entry] && !cb_done[entry] |->
           chk_live && !chk_early && chk_index == entry);
     end
@@ -264,13 +277,13 @@ module rdq_iss_eng_chk (
   end
 
   a_eng_xcv_no_early :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !(cb_commit && cb_valid[cb_head] && chk_xcv_entry[cb_head] && !cb_done[cb_head]));
 
   generate
     for (entry = 0; entry < RDQ_CB_DEPTH; entry++) begin : gen_xcv_entry
       a_eng_xcv_not_div :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
           !(cb_valid[entry] && chk_xcv_entry[entry] && cb_div[entry]));
     end
   endgenerate
@@ -292,13 +305,13 @@ module rdq_iss_eng_chk (
   end
 
   a_eng_dfma_no_early :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !(cb_commit && cb_valid[cb_head] && chk_dfma_entry[cb_head] && !cb_done[cb_head]));
 
   generate
     for (entry = 0; entry < RDQ_CB_DEPTH; entry++) begin : gen_dfma_entry
       a_eng_dfma_not_div :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
           !(cb_valid[entry] && chk_dfma_entry[entry] && cb_div[entry]));
     end
   endgenerate
@@ -309,43 +322,47 @@ module rdq_iss_eng_chk (
   // A port 0 write of the same register in the same cycle wins in the
   // register file.
   a_eng_port1_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       rf_wen1 == (div_finish && chk_early && !chk_over));
 
   a_eng_port1_reg :
-  assert property (@(posedge clk) disable iff (!rst_n) rf_wen1 |-> rf_waddr1 == chk_dst);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      rf_wen1 |-> rf_waddr1 == chk_dst);
 
   // --------------------------------------------------------------------------
   // Divide through a trap
   // --------------------------------------------------------------------------
   a_eng_div_due :
-  assert property (@(posedge clk) disable iff (!rst_n) div_finish == chk_due);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen) div_finish == chk_due);
 
   a_eng_div_fill :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       div_finish && chk_early |-> rq_fill && rq_fill_index == chk_report &&
       rq_pending[chk_report]);
 
   a_eng_fill_early :
-  assert property (@(posedge clk) disable iff (!rst_n) rq_fill |-> div_finish && chk_early);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      rq_fill |-> div_finish && chk_early);
 
   a_eng_div_waiting :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_early |-> rq_pending[chk_report]);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      chk_early |-> rq_pending[chk_report]);
 
   // --------------------------------------------------------------------------
   // Report placeholders
   // --------------------------------------------------------------------------
   a_eng_placeholder_push :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       rq_push |-> rq_push_pending == (div_early_commit || st_commit));
 
   a_eng_store_oldest :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       rq_store_fill |-> chk_store_any && rq_store_index == chk_store_first &&
       rq_pending[rq_store_index]);
 
   a_eng_retire_complete :
-  assert property (@(posedge clk) disable iff (!rst_n) rq_pop |-> !rq_pending[rq_head]);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      rq_pop |-> !rq_pending[rq_head]);
 
   // Every waiting placeholder has exactly one completer.
   generate
@@ -353,7 +370,7 @@ module rdq_iss_eng_chk (
       wire div_of = chk_early && chk_report == entry;
 
       a_eng_placeholder_owner :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
           rq_pending[entry] == (div_of || chk_store_owned[entry]) &&
           !(div_of && chk_store_owned[entry]) && !chk_store_twice[entry]);
     end
@@ -363,10 +380,11 @@ module rdq_iss_eng_chk (
   // E4 slot
   // --------------------------------------------------------------------------
   a_eng_e4_one_record :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       (slot_inject_hit & (slot_inject_hit - 1'b1)) == '0);
 
   a_eng_e4_free :
-  assert property (@(posedge clk) disable iff (!rst_n) !(slot_inject && valid_e3));
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !(slot_inject && valid_e3));
 
 endmodule

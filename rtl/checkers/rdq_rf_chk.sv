@@ -72,6 +72,19 @@ module rdq_rf_chk (
   input logic [RDQ_LQ_DEPTH-1:0] lq_alloc_onehot;
 
   // --------------------------------------------------------------------------
+  // First reset
+  // --------------------------------------------------------------------------
+  // Two-state runs start every flop and input at a random value. Nothing is
+  // judged before the first clock edge that samples rst_n low, and no $past
+  // reaches back before it. The declared start value of the flag is kept by
+  // the random start, because initialized variables are not randomized.
+  logic chk_reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) chk_reset_seen <= 1'b1;
+  end
+
+  // --------------------------------------------------------------------------
   // Byte ranges
   // --------------------------------------------------------------------------
   function automatic logic [RDQ_ADDR_W:0] chk_end(input logic [RDQ_ADDR_W-1:0] addr,
@@ -218,7 +231,7 @@ module rdq_rf_chk (
   wire chk_new_load = mreq_valid && !mreq_write && !chk_offered_q;
 
   a_mreq_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen) !$past(
       rst_n
   ) || !$past(
       mreq_valid && !mreq_ready
@@ -227,53 +240,59 @@ module rdq_rf_chk (
   )));
 
   a_mreq_reset :
-  assert property (@(posedge clk) !rst_n |-> !mreq_valid);
+  assert property (@(posedge clk) disable iff (!chk_reset_seen) !rst_n |-> !mreq_valid);
 
   a_mreq_first :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) || !mreq_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      $past(rst_n) || !mreq_valid);
 
   a_mreq_size :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !mreq_valid || (mreq_size <= RDQ_MSIZE_16 &&
       (mreq_addr & RDQ_ADDR_W'(chk_end(
       '0, mreq_size
   ) - 1'b1)) == '0));
 
   a_st_accept :
-  assert property (@(posedge clk) disable iff (!rst_n) rf_st_accept == chk_st_accept);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      rf_st_accept == chk_st_accept);
 
   // --------------------------------------------------------------------------
   // Loads
   // --------------------------------------------------------------------------
   a_ld_tag_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) !chk_ld_accept || !chk_due[mreq_tag]);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !chk_ld_accept || !chk_due[mreq_tag]);
 
   a_ld_after_store :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !chk_new_load || chk_blocked[mreq_tag] == '0);
 
   a_ld_wb_live :
-  assert property (@(posedge clk) disable iff (!rst_n) ldq_wb_valid == chk_wb_expect_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      ldq_wb_valid == chk_wb_expect_q);
 
   a_ld_wb_index :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !ldq_wb_valid || ldq_wb_index == chk_wb_index_q);
 
   a_lq_alloc_room :
-  assert property (@(posedge clk) disable iff (!rst_n) !(iss_ld_alloc && rf_lq_full));
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !(iss_ld_alloc && rf_lq_full));
 
   a_lq_alloc_single :
-  assert property (@(posedge clk) disable iff (!rst_n) !iss_ld_alloc || $onehot(lq_alloc_onehot));
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !iss_ld_alloc || $onehot(lq_alloc_onehot));
 
   // --------------------------------------------------------------------------
   // Stores
   // --------------------------------------------------------------------------
   a_st_committed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !chk_st_accept || chk_st_head != chk_st_commit);
 
   a_st_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !chk_st_accept || (mreq_addr == chk_st_addr[chk_st_head_index] &&
       mreq_size == chk_st_size[chk_st_head_index] && mreq_tag == '0 &&
       mreq_wdata == (chk_st_data[chk_st_head_index] & chk_mask(
@@ -281,7 +300,8 @@ module rdq_rf_chk (
   ))));
 
   a_sq_alloc_room :
-  assert property (@(posedge clk) disable iff (!rst_n) !(iss_st_alloc && rf_sq_full));
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !(iss_st_alloc && rf_sq_full));
 
 endmodule
 

@@ -64,6 +64,19 @@ module rdq_rnd_chk (
   input logic [RDQ_DATA_W-1:0] data_e8;
 
   // --------------------------------------------------------------------------
+  // First reset
+  // --------------------------------------------------------------------------
+  // Two-state runs start every flop and input at a random value. Nothing is
+  // judged before the first clock edge that samples rst_n low, and no $past
+  // reaches back before it. The declared start value of the flag is kept by
+  // the random start, because initialized variables are not randomized.
+  logic chk_reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) chk_reset_seen <= 1'b1;
+  end
+
+  // --------------------------------------------------------------------------
   // Result kinds
   // --------------------------------------------------------------------------
   // Operations whose result leaves through the rounder. Sign operations,
@@ -107,7 +120,7 @@ module rdq_rnd_chk (
   // The coefficient shifter takes the low six bits of a decimal position,
   // while the tininess and carry masks decode all eight.
   a_dec_rpos :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       valid_e6 && !spec_e6 && chk_dec_e6 |-> rpos_e6 < CHK_DEC_POS_LIMIT);
 
   // --------------------------------------------------------------------------
@@ -116,15 +129,15 @@ module rdq_rnd_chk (
   // A finite operand passed through, and a binary round to integral, carry
   // their exponent field in the preferred exponent.
   a_pass_dec_field :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       chk_pass_e7 && !chk_bin_e7 |-> spec_exp_e7 < CHK_DEC_LIMIT);
 
   a_pass_bin_field :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       chk_pass_e7 && chk_bin_e7 |-> spec_exp_e7 < CHK_BIN_LIMIT);
 
   a_rint_bin_field :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       chk_live_e7 && !spec_e7 && brint_e7 |-> spec_exp_e7 < CHK_BIN_LIMIT);
 
   // --------------------------------------------------------------------------
@@ -146,11 +159,11 @@ module rdq_rnd_chk (
       (class_e8 == RDQ_CL_QNAN || class_e8 == RDQ_CL_SNAN);
 
   a_xcv_nan_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       chk_xcv_nan_e8 |-> class_e8 == RDQ_CL_QNAN && !sign_e8 && coef_e8 == '0);
 
   a_xcv_nan_word :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       chk_xcv_nan_e8 |-> data_e8 == chk_xcv_qnan(opcode_e8));
 
 endmodule

@@ -31,10 +31,23 @@ module rdq_top_chk (
   input logic [2:0] engine_valids;
 
   // --------------------------------------------------------------------------
+  // First reset
+  // --------------------------------------------------------------------------
+  // Two-state runs start every flop and input at a random value. Nothing is
+  // judged before the first clock edge that samples rst_n low, and no $past
+  // reaches back before it. The declared start value of the flag is kept by
+  // the random start, because initialized variables are not randomized.
+  logic chk_reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) chk_reset_seen <= 1'b1;
+  end
+
+  // --------------------------------------------------------------------------
   // Memory request
   // --------------------------------------------------------------------------
   a_mreq_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen) !$past(
       rst_n
   ) || !$past(
       mreq_valid && !mreq_ready
@@ -43,7 +56,8 @@ module rdq_top_chk (
   )));
 
   a_mreq_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) || !mreq_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      $past(rst_n) || !mreq_valid);
 
   // --------------------------------------------------------------------------
   // E4
@@ -51,13 +65,16 @@ module rdq_top_chk (
   // An engine result takes E4 exactly in the cycle that issue reserved for
   // it, and never beside a pipeline operation or another engine result.
   a_e4_single :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(engine_valids) <= 1);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      $countones(engine_valids) <= 1);
 
   a_e4_arrival :
-  assert property (@(posedge clk) disable iff (!rst_n) mul_valid_e4 == iss_engine_e4);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      mul_valid_e4 == iss_engine_e4);
 
   a_e4_control :
-  assert property (@(posedge clk) disable iff (!rst_n) !mul_valid_e4 || iss_valid_e4);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !mul_valid_e4 || iss_valid_e4);
 
   // A radix conversion reaches E4 from the binary multiplier.
   wire chk_xcv_e4 = iss_opcode_e4 == RDQ_OP_CVTD32 || iss_opcode_e4 == RDQ_OP_CVTD64 ||
@@ -65,7 +82,7 @@ module rdq_top_chk (
       iss_opcode_e4 == RDQ_OP_CVTB128;
 
   a_e4_xcv_bmul :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !(iss_engine_e4 && chk_xcv_e4) || engine_valids == 3'b100);
 
   // A decimal FMA reaches E4 from the decimal multiplier and a decimal
@@ -74,11 +91,11 @@ module rdq_top_chk (
   wire chk_dec_e4 = rdq_top.iss_format_e4 == RDQ_FMT_D64 || rdq_top.iss_format_e4 == RDQ_FMT_D128;
 
   a_e4_dfma_dmul :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !(iss_engine_e4 && chk_dec_e4 && iss_opcode_e4 == RDQ_OP_FMA) || engine_valids == 3'b010);
 
   a_e4_dsqrt_div :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !(iss_engine_e4 && chk_dec_e4 && iss_opcode_e4 == RDQ_OP_SQRT) || engine_valids == 3'b001);
 
 endmodule

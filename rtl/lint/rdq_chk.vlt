@@ -21,6 +21,12 @@ lint_off -rule TICKCOUNT -file "*rtl/checkers/rdq_bdiv_chk.sv"
 // and $past depths of 22 and 42 cycles, which are the properties checked.
 lint_off -rule TICKCOUNT -file "*rtl/checkers/rdq_ddiv_chk.sv"
 
+// Start value of the first-reset flag
+// Every checker declares its first-reset flag with a start value, which the
+// random start of two-state runs keeps, and sets it at the first clock edge
+// in reset. An initial block could race that edge at time zero.
+lint_off -rule PROCASSINIT -file "*rtl/checkers/*" -match "*'chk_reset_seen'*"
+
 // Unread covergroup members
 // Every covergroup gets option structures and coverage functions as
 // members that nothing reads in this build.
