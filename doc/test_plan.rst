@@ -37,7 +37,13 @@ and compares every report in order, then reads back all 32 registers and the
 control register. A latency monitor checks every operation from its IS cycle
 to its result write against the class latency, with no spread. The bound
 checkers in ``rtl/checkers`` run in every top-level test, and a failed
-assertion fails the run.
+assertion fails the run. Each checker judges its unit from the first clock
+edge that samples the unit's reset low, and on every edge after it. Before
+that edge the flops, the inputs and the reset synchronizer of a two-state
+run (``make coverage`` and the random-start runs) hold random values, and
+Verilator's first evaluation can see a rising clock edge at time zero. The
+divider latency assertions accept no start sampled before that edge. The
+cover properties of the checkers are not held back.
 
 The compound adder and the rounder, and the unpack, align and pack units, also
 have unit testbenches whose expected values come from Python integer and
