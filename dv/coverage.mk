@@ -21,14 +21,11 @@ COV_UNITS    ?= 0
 COV_PARALLEL ?= $(if $(filter -j%,$(MAKEFLAGS)),,-j$(or $(JOBS),2))
 
 # Public nets
-# Every net of the top build is public, as cocotb's runner makes it. With
-# COV_PUBLIC=dv/coverage_top.vlt only the nets the testbench reaches are,
-# and the top builds in a fifth and runs in about a third of the CPU time.
-# That build is not used, because checkers then fail in test_top_basic at
-# the first clock edge with seed 1. That edge samples random start values
-# that no reset edge has cleared yet, and these values depend on the nets
-# the build keeps. The full build passes that edge by chance with seed 1.
-COV_PUBLIC   ?= --public-flat-rw
+# Only the nets that the testbench reaches are public (dv/coverage_top.vlt),
+# so Verilator optimizes the rest. The top then builds in about a fifth and
+# runs in about a third of the CPU time that cocotb's runner default, every
+# net public, takes. COV_PUBLIC=--public-flat-rw gives that default back.
+COV_PUBLIC   ?= dv/coverage_top.vlt
 
 # C++ compile
 # The model is compiled with -O1 rather than Verilator's -Os. The top then
@@ -160,9 +157,11 @@ coverage:
 # Toggle coverage
 # ----------------------------------------------------------------------------
 # The same runs on a top build with toggle points, reported per file in
-# toggles.txt. This target is not part of CI.
+# toggles.txt. This target is not part of CI. Every net stays public there,
+# so that the toggle points are those of the nets as written.
 coverage-toggle:
 	@$(MAKE) -f $(COV_MAKEFILE) --no-print-directory coverage COV_TOGGLE=1 \
+	    COV_PUBLIC=--public-flat-rw \
 	    COV_BUILD=$(COV_BUILD)_toggle COV_REPORT=$(COV_REPORT)_toggle
 
 # ----------------------------------------------------------------------------

@@ -271,38 +271,38 @@ module rdq_ddiv_chk (
   // Cover points
   // --------------------------------------------------------------------------
   c_root_exact :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       ddiv_fire && ddiv_sqrt && ddiv_finite && ddiv_rem_zero_t2);
 
   c_root_inexact :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       ddiv_fire && ddiv_sqrt && ddiv_finite && !ddiv_rem_zero_t2);
 
   c_root_odd :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       ddiv_setup && ddiv_sqrt && ddiv_finite && ddiv_odd);
 
   c_root_even :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       ddiv_setup && ddiv_sqrt && ddiv_finite && !ddiv_odd);
 
   c_root_d64 :
-  cover property (@(posedge clk) disable iff (!rst_n) ddiv_fire && ddiv_sqrt && !ddiv_d128);
+  cover property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen) ddiv_fire && ddiv_sqrt && !ddiv_d128);
 
   c_root_d128 :
-  cover property (@(posedge clk) disable iff (!rst_n) ddiv_fire && ddiv_sqrt && ddiv_d128);
+  cover property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen) ddiv_fire && ddiv_sqrt && ddiv_d128);
 
   c_root_negative_digit :
-  cover property (@(posedge clk) disable iff (!rst_n) chk_root_step && ddiv_digit_neg);
+  cover property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen) chk_root_step && ddiv_digit_neg);
 
   c_root_cancel :
-  cover property (@(posedge clk) disable iff (!rst_n) ddiv_busy && ddiv_sqrt && iss_div_cancel);
+  cover property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen) ddiv_busy && ddiv_sqrt && iss_div_cancel);
 
   genvar first;
   generate
     for (first = 1; first <= 9; first++) begin : g_first
       c_root_first :
-      cover property (@(posedge clk) disable iff (!rst_n)
+      cover property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
           ddiv_setup && ddiv_sqrt && ddiv_finite && (ddiv_first == first));
     end
   endgenerate

@@ -262,39 +262,39 @@ module rdq_dmul_chk (
   wire chk_subnormal = chk_live && chk_exp + chk_lead_w < chk_emin;
 
   c_addend_above :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       chk_both && !fma_clamp && addend_pos > chk_ptop);
 
   c_addend_overlap :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       chk_both && !fma_clamp && addend_pos <= chk_ptop && addend_lost == '0);
 
   c_addend_below :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       chk_both && !fma_clamp && addend_lost != '0);
 
   c_addend_clamped :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       chk_both && fma_clamp);
 
   c_zero_product :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       fold_load && !fma_spec && prod_zero && !addend_zero);
 
   c_zero_addend :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       fold_load && !fma_spec && !prod_zero && addend_zero);
 
   c_effective_sub :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       chk_both && fma_sub);
 
   c_cancel_zero :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       chk_both_out && chk_lead < 0);
 
   c_cancel_subnormal :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       chk_both_out && fma_sub && chk_subnormal);
 
 endmodule
