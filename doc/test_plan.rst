@@ -42,8 +42,9 @@ edge that samples the unit's reset low, and on every edge after it. Before
 that edge the flops, the inputs and the reset synchronizer of a two-state
 run (``make coverage`` and the random-start runs) hold random values, and
 Verilator's first evaluation can see a rising clock edge at time zero. The
-divider latency assertions accept no start sampled before that edge. The
-cover properties of the checkers are not held back.
+divider latency assertions accept no start sampled before that edge, and
+the cover properties of the decimal multiplier and divider checkers count
+nothing before it either.
 
 The compound adder and the rounder, and the unpack, align and pack units, also
 have unit testbenches whose expected values come from Python integer and
