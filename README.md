@@ -417,6 +417,22 @@ Verification:
   exactly k cycles after IS plus the four fixed stages, not as a cycle
   count per completion buffer entry, and the engine cover run (depth 34)
   cannot reach a conversion's E4 cycle. The slot cover run reaches it.
+- The bound checkers judge nothing before the first clock edge that
+  samples their unit's reset low, because the two-state runs of
+  `make coverage` start every flop, input and the reset synchronizer at
+  random values. Every bench holds reset over at least two edges. Before
+  this change the Verilator runs passed `test_top_basic` with seed 1 only
+  by chance (seeds 2, 4, 5, 6 and 7 failed at time 0).
+- The covergroups and the line and branch points of `make coverage` also
+  count the clock edges before the first reset: the first edge of each
+  module, and the 25 random-input cycles of `test_random_initial_state`.
+  A clocking event of the covergroups qualified by the first reset changed
+  bin counts in both directions under Verilator, so it was not kept. The
+  cover properties of the decimal multiplier and divider checkers do wait
+  for the first reset.
+- The coverage target builds the top with only the nets that the testbench
+  reaches made public, so Verilator optimizes the rest; `make
+  coverage-toggle` keeps every net public.
 - The coverage target runs the top-level tests alone. One branch arm
   (`rdq_ddiv.v` line 618, the exact arm of the preferred exponent) is
   reached only by the unit benches, which `make coverage-units` adds outside
