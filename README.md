@@ -7,15 +7,14 @@ microarchitecture in `doc/architecture.rst`, the design review in
 `doc/design_review.rst` and the test plan in `doc/test_plan.rst`. Software
 uses the encodings in `sw/rdq_regs.h`.
 
-This tree is release 1.1, release 1.0 with the correctly rounded conversions
-between the decimal and binary formats, with decimal fused multiply-add and
-square root in decimal64 and decimal128 added. Every feature of the
-specification is built and no data corruption or hang is known. Every figure
-below was measured on this tree and meets its target, except the CI run on 8
-cores, which was not repeated. CI now takes 115.6
-min of CPU time on 2 cores here, which on the slower machine that took 112
-min for release 1.0 would be about 197 min, over the limit of 150 (known
-issues). The tree is therefore not yet called release 1.2.
+This tree is release 1.2: release 1.1, which added the correctly rounded
+conversions between the decimal and binary formats to release 1.0, with
+decimal fused multiply-add and square root in decimal64 and decimal128.
+Every feature of the specification is built and no data corruption or hang
+is known. Every figure below was measured on this tree and meets its
+target. The synthesis, layout, equivalence and gate-level figures were
+measured on the same shipped RTL before the last changes to the checkers
+and tests, which they do not read.
 
 ## Block diagram
 
@@ -125,7 +124,7 @@ that measured it. Timing figures are for ASAP7 at 2353 ps (425 MHz).
 | Conversion table width against the worst cases | 8 bits of margin | W = 256, smallest margin 13.52 bits (binary128 to decimal128), every pair holds | xcv-search |
 | Square root selection thresholds               | hold in every step | every bound holds, smallest margin 0.09 of the digit weight (second step) | dsqrt-bounds |
 | Top-level, unit and model tests               | all pass        | 754 passed, 0 failed, no known failure listed (359 model, the unit benches and the top-level modules) | test |
-| Seed sweep, 20 seeds                          | no mismatch, spread 0 | 440 tests, 1,287,546 operations, 0 mismatches, spread 0 for every class | sweep |
+| Seed sweep, 20 seeds                          | no mismatch, spread 0 | 520 tests, 1,743,566 operations, 0 mismatches, spread 0 for every class | sweep |
 | Clock, full design synthesized                | 425 MHz         | met by the layout estimate (99.3 ps), 228,934 cells; -165.6 ps before buffer repair (known issues) | synth |
 | Clock, placed and routed per unit             | 425 MHz, WC and BC, setup and hold | 25 of 25 runs pass; every net routed, 0 router violations, no negative setup or hold slack at WC or BC | pnr |
 | Routed netlists equal to the RTL              | every run       | 23 of 23 routed runs proved equal, unknown values free in every run (eight units, `rdq_iss` as its eleven parts, `rdq_bmul` as its four); the whole-unit runs of `rdq_iss` and `rdq_bmul` proved as well. The 14 runs of `rdq_dmul`, `rdq_div` and `rdq_iss` were proved again on this tree's RTL | pnr-equiv |
@@ -136,8 +135,8 @@ that measured it. Timing figures are for ASAP7 at 2353 ps (425 MHz).
 | Toggle coverage, top-level tests              | no target       | 96.2 % of toggle points over the shipped RTL (544,103 of 565,398, per file in the report) | coverage-toggle |
 | Mutants caught of 46 (30, 8 in the radix conversions, 8 in decimal FMA and square root) | every row, at most 2 waived | 45 of 46 killed, M32 waived with its reason (`dv/mutants/waivers.txt`) | mutants |
 | Proofs of the issue unit                      | every property proved | 12 of 12 runs pass: 8 k-induction proofs and 4 cover runs, engine (radix conversions, decimal FMA and square root included), load and store operations allowed into IS in the engine runs | formal |
-| CI run (`.ci/run`), 8 cores                   | 30 min          | not measured on this tree (release 1.1 tree: 15 min 15 s wall, 102.5 min user plus system time) | all six |
-| CI run (`.ci/run`), 2 cores (taskset)         | 90 min, 150 min CPU | 58 min 6 s wall, 115.6 min user plus system time (known issues) | all six |
+| CI run (`.ci/run`), 8 cores                   | 30 min          | 7 min 18 s wall, 53.3 min user plus system time | all six |
+| CI run (`.ci/run`), 2 cores (taskset)         | 90 min, 150 min CPU | 26 min 1 s wall, 51.4 min user plus system time | all six |
 
 The latency and throughput lines are printed by `test_top_perf` and by the
 latency monitor of every top-level test as `LATENCY`, `INTERVAL` and
@@ -157,13 +156,13 @@ every test of `test_top_random`, and `test_early_ack_random`,
 At this length the five grids of `test_top_dfma` run whole, where CI runs a
 fixed sample of each (every case, in three of the ten attributes).
 Every random stream carries radix conversions and decimal FMA and square
-root. On this tree it ran 440 tests with 1,287,546
-operations in 15 min 20 s on 6 cores, and found no failure and no mismatch.
-Load latency has no fixed value.
+root. On this tree it ran 520 tests with 1,743,566 operations in 32 min 55 s
+on 6 cores that it shared with another run, and found no failure and no
+mismatch. Load latency has no fixed value.
 
 | Class   | Shortest | Longest | Operations |
 |---------|----------|---------|------------|
-| pipe    | 8        | 8       | 987,586    |
+| pipe    | 8        | 8       | 1,384,766  |
 | bmul    | 13       | 13      | 5,629      |
 | fma     | 16       | 16      | 5,689      |
 | dcvt    | 13       | 13      | 41,305     |
@@ -171,12 +170,12 @@ Load latency has no fixed value.
 | cvbd    | 46       | 46      | 9,679      |
 | dmul16  | 24       | 24      | 5,840      |
 | dmul34  | 42       | 42      | 6,522      |
-| dfma16  | 28       | 28      | 21,108     |
-| dfma34  | 46       | 46      | 35,210     |
+| dfma16  | 28       | 28      | 39,648     |
+| dfma34  | 46       | 46      | 52,750     |
 | ddiv16  | 28       | 28      | 4,595      |
 | ddiv34  | 48       | 48      | 5,705      |
-| dsqrt16 | 28       | 28      | 7,908      |
-| dsqrt34 | 48       | 48      | 8,793      |
+| dsqrt16 | 28       | 28      | 18,168     |
+| dsqrt34 | 48       | 48      | 19,013     |
 | bdiv    | 66       | 66      | 8,815      |
 | load    | 4        | 385     | 25,133     |
 
@@ -463,18 +462,22 @@ Verification:
 
 CI:
 
-- `.ci/run` was timed from a clean clone with an empty `HOME`, limited to 2
-  cores by `taskset`, on a tree that differs from this one only in the
-  documents. The machine ran no other job for all but the first 3 minutes.
-  All six targets passed, in 58 min 6 s of wall time and 115.6 min of user
-  plus system time, against 82.1 min for release 1.1. The run on all 8 cores
-  was not repeated on this tree.
-- The release 1.0 tree took 65.3 min of CPU time on 2 cores here and 112 min
-  on a slower machine. If that ratio holds, this tree would take about
-  197 min there, over the limit of 150. The decimal FMA and square root
-  tests, the longer every-class random stream and the larger coverage build
-  add the time. Where it goes step by step was not measured, and the CI
-  tests have not yet been cut back to fit.
+- `.ci/run` was timed from a clean clone with an empty `HOME`, on a tree
+  that differs from this one only in the documents. Limited to 2 cores by
+  `taskset` it took 26 min 1 s of wall time and 51.4 min of user plus
+  system time, while `make sweep` and `make coverage-toggle` ran on the
+  other six cores. On all 8 cores of an otherwise idle machine it took
+  7 min 18 s and 53.3 min. All six targets passed in both runs. The
+  release 1.0 tree took 65.3 min of CPU time on 2 cores here and 112 min
+  on a slower machine; at that ratio this tree would take about 88 min
+  there.
+- The tree with decimal FMA and square root first took 115.6 min of CPU
+  time on 2 cores. It was cut back without dropping a check: the coverage
+  build makes public only the nets the testbench reaches, the new
+  top-level grids and unit-bench streams were sized for CI with their full
+  size in `make sweep` and behind `RDQ_RANDOM_OPS`, and four cover runs of
+  the proofs write their traces by replay. The steps are listed in
+  `tools/README.rst`.
 
 ## Running
 
