@@ -4,6 +4,8 @@
 +incdir+rtl/include
 rtl/rdq_top.v
 rtl/rdq_rst_sync.v
+rtl/rdq_res.v
+rtl/rdq_res_mul.v
 rtl/rdq_iss.v
 rtl/rdq_iss_iq.v
 rtl/rdq_iss_dec.v

@@ -104,6 +104,29 @@
 #define RDQ_CAUSE_NX        UINT8_C(5)
 #define RDQ_CAUSE_ILL       UINT8_C(6)
 #define RDQ_CAUSE_LDERR     UINT8_C(7)
+#define RDQ_CAUSE_CHK       UINT8_C(8)
+#define RDQ_CAUSE_PAR       UINT8_C(9)
+
+/* --------------------------------------------------------------------------
+ * Error reports: retire_host of a CHK and of a PAR trap
+ * -------------------------------------------------------------------------- */
+
+#define RDQ_CHK_ADD         0u
+#define RDQ_CHK_BMUL        1u
+#define RDQ_CHK_BFMA        2u
+#define RDQ_CHK_BCVT        3u
+#define RDQ_CHK_DMUL        4u
+#define RDQ_CHK_DFMA        5u
+#define RDQ_CHK_DDIV        6u
+#define RDQ_CHK_BDIV        7u
+#define RDQ_CHK_STORE       8u
+#define RDQ_CHK_ALL_MASK    UINT64_C(0x00000000000001FF)
+
+#define RDQ_PSRC_S0         0u
+#define RDQ_PSRC_S1         1u
+#define RDQ_PSRC_S2         2u
+#define RDQ_PSRC_ENTRY      3u
+#define RDQ_PSRC_ALL_MASK   UINT64_C(0x000000000000000F)
 
 /* --------------------------------------------------------------------------
  * Control register

@@ -15,7 +15,7 @@ localparam integer RDQ_TAG_W      = 8;
 localparam integer RDQ_HOST_W     = 64;
 localparam integer RDQ_DATA_W     = 128;
 localparam integer RDQ_FLAG_W     = 5;
-localparam integer RDQ_CAUSE_W    = 3;
+localparam integer RDQ_CAUSE_W    = 4;
 localparam integer RDQ_MTAG_W     = 3;
 localparam integer RDQ_MSIZE_W    = 2;
 localparam integer RDQ_ADDR_W     = 64;
@@ -117,14 +117,42 @@ localparam integer RDQ_FLAG_NV    = 4;
 // ----------------------------------------------------------------------------
 // Trap causes
 // ----------------------------------------------------------------------------
-localparam [2:0] RDQ_CAUSE_NONE   = 3'd0;
-localparam [2:0] RDQ_CAUSE_NV     = 3'd1;
-localparam [2:0] RDQ_CAUSE_DZ     = 3'd2;
-localparam [2:0] RDQ_CAUSE_OF     = 3'd3;
-localparam [2:0] RDQ_CAUSE_UF     = 3'd4;
-localparam [2:0] RDQ_CAUSE_NX     = 3'd5;
-localparam [2:0] RDQ_CAUSE_ILL    = 3'd6;
-localparam [2:0] RDQ_CAUSE_LDERR  = 3'd7;
+localparam [3:0] RDQ_CAUSE_NONE   = 4'd0;
+localparam [3:0] RDQ_CAUSE_NV     = 4'd1;
+localparam [3:0] RDQ_CAUSE_DZ     = 4'd2;
+localparam [3:0] RDQ_CAUSE_OF     = 4'd3;
+localparam [3:0] RDQ_CAUSE_UF     = 4'd4;
+localparam [3:0] RDQ_CAUSE_NX     = 4'd5;
+localparam [3:0] RDQ_CAUSE_ILL    = 4'd6;
+localparam [3:0] RDQ_CAUSE_LDERR  = 4'd7;
+localparam [3:0] RDQ_CAUSE_CHK    = 4'd8;
+localparam [3:0] RDQ_CAUSE_PAR    = 4'd9;
+
+// ----------------------------------------------------------------------------
+// Error detection
+// ----------------------------------------------------------------------------
+// Register values carry one even-parity bit per 32-bit word, word 0 lowest.
+localparam integer RDQ_WORD_W     = 32;
+localparam integer RDQ_PAR_W      = 4;
+
+// Checks, as bits of the mask that a CHK report carries in retire_host
+localparam integer RDQ_CHK_W      = 9;
+localparam integer RDQ_CHK_ADD    = 0;
+localparam integer RDQ_CHK_BMUL   = 1;
+localparam integer RDQ_CHK_BFMA   = 2;
+localparam integer RDQ_CHK_BCVT   = 3;
+localparam integer RDQ_CHK_DMUL   = 4;
+localparam integer RDQ_CHK_DFMA   = 5;
+localparam integer RDQ_CHK_DDIV   = 6;
+localparam integer RDQ_CHK_BDIV   = 7;
+localparam integer RDQ_CHK_STORE  = 8;
+
+// Parity sources, as bits of the mask that a PAR report carries
+localparam integer RDQ_PSRC_W     = 4;
+localparam integer RDQ_PSRC_S0    = 0;
+localparam integer RDQ_PSRC_S1    = 1;
+localparam integer RDQ_PSRC_S2    = 2;
+localparam integer RDQ_PSRC_ENTRY = 3;
 
 // ----------------------------------------------------------------------------
 // Control register fields
