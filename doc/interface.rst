@@ -120,7 +120,7 @@ The ports of ``rdq_top`` are listed below. Directions are seen from the block.
      - The operation trapped.
    * - ``retire_cause``
      - out
-     - 3
+     - 4
      - Trap cause (section 10.5), 0 when ``retire_trap`` is low.
    * - ``retire_host``
      - out
@@ -246,7 +246,8 @@ Field                 Content
 ``retire_flags``      IEEE flags raised by this operation alone
 ``retire_trap``       1 for a trap report
 ``retire_cause``      trap cause, 0 without a trap
-``retire_host``       host result (section 11.1), otherwise 0
+``retire_host``       host result (section 11.1), the error mask of a ``CHK`` or
+                      ``PAR`` trap (section 16), otherwise 0
 ====================  ========================================================
 
 A report is complete in the cycle in which its operation commits, and a trap
@@ -273,13 +274,17 @@ every younger report.
 -----------------------------
 
 An operation traps when its flags and the trap enables of the control register
-have a bit in common. Illegal operations (section 10.6) and loads that receive
-``mrsp_error`` trap whatever the enables are. The cause is chosen in the order
-of priority below, from the enabled flags the operation raised.
+have a bit in common. Illegal operations (section 10.6), loads that receive
+``mrsp_error`` and operations with a detected hardware error (section 16) trap
+whatever the enables are. The cause is chosen in the order of priority below,
+from the enabled flags the operation raised.
 
 ========  ================  ==============================================
 Priority  Cause             Condition
 ========  ================  ==============================================
+0         ``PAR``           operand or entry parity error (section 16.2)
+0         ``CHK``           failed residue check (section 16.3), when no
+                            parity error was found
 1         ``ILL``           illegal operation
 1         ``LDERR``         load response with ``mrsp_error`` set
 2         ``NV``            invalid operation raised and enabled
@@ -303,7 +308,8 @@ head as a commit would. In the cycle the trap is taken the following happens:
 
 * the trapping operation writes no register, no store and no sticky flag,
 * its report is pushed with ``retire_trap`` set, the cause, and the flags it
-  raised (0 for ``ILL`` and ``LDERR``), with ``retire_host`` 0,
+  raised (0 for ``ILL``, ``LDERR``, ``CHK`` and ``PAR``), with ``retire_host``
+  0 (the error mask for ``CHK`` and ``PAR``),
 * every younger operation is discarded, including one transferred on the
   issue port in the same cycle, so none of them writes a register, sends a
   store, changes a sticky flag or produces a report,
@@ -317,7 +323,8 @@ Every operation older than the trapping one has committed at that point and
 is reported before it. This includes a divide or square root that committed
 early and is still running. It finishes, writes its register and is reported
 ahead of the trap report. The trap report is therefore the last report before
-the acknowledge.
+the acknowledge, unless such a divide, or a committed store, raises a deferred
+error (section 16.5).
 
 5.3  Acknowledge
 ----------------
@@ -586,7 +593,11 @@ Code   Name        Cause
 5      ``NX``      inexact
 6      ``ILL``     illegal operation
 7      ``LDERR``   load error
+8      ``CHK``     failed residue check or store data error
+9      ``PAR``     operand or entry parity error
 =====  ==========  ==========================================
+
+Codes 10 to 15 are never reported.
 
 10.6  Illegal operations
 ------------------------
@@ -1536,3 +1547,171 @@ For every issued operation that is neither illegal, a load nor discarded, the
 cycle of its result write minus the cycle of its ``obs_is_fire`` equals the
 latency of its class, with no spread. An illegal operation has no result write. A
 discarded operation may have written its entry before the trap was taken.
+
+16  Error detection
+===================
+
+The block checks its own arithmetic by residues and its stored and moving
+register values by parity. Both detect hardware faults, such as a flipped flop.
+In a run without a fault no check fails, so no ``CHK`` or ``PAR`` trap is ever
+reported and every result, flag, latency and throughput figure is the same as
+without the checks. A detected error traps with one of the two causes of
+section 10.5, whatever the trap enables are. The error is precise when its
+operation has not committed (section 16.4) and deferred when it is found after
+the commit (section 16.5).
+
+16.1  Error reports
+-------------------
+
+An error report is a trap report with the fields below.
+
+====================  ========================================================
+Field                 Content
+====================  ========================================================
+``retire_trap``       1
+``retire_cause``      ``PAR`` (9) or ``CHK`` (8)
+``retire_flags``      0
+``retire_host``       the mask of the failing sources (``PAR``) or of the
+                      failing checks (``CHK``), bits 63 to 9 are 0
+====================  ========================================================
+
+The ``PAR`` mask has one bit per place where a bad parity was found.
+
+=====  ===========  ==========================================================
+Bit    Name         Place
+=====  ===========  ==========================================================
+0      ``S0``       the words of source 0 that the operation reads
+1      ``S1``       the words of source 1 that the operation reads
+2      ``S2``       the words of source 2 that the operation reads
+3      ``ENTRY``    the completion buffer words that leave in ``retire_host``
+=====  ===========  ==========================================================
+
+The ``CHK`` mask has one bit per check, listed in section 16.3. When an
+operation has both a parity error and a failed check, it reports ``PAR`` only.
+
+16.2  Parity
+------------
+
+Every register value carries one even-parity bit per 32-bit word, word *w*
+holding bits 32\ *w* + 31 to 32\ *w*. Parity is formed where a value is
+produced: at the pipeline result in E8 (which also carries the multiplier and
+divide results), and when a load response is registered. It then travels with
+the value through the completion buffer, the register write ports, the
+register file, the store queue and the operand path, and it is never formed
+again on the way. Registers reset to zero with good parity.
+
+Each operand is checked in E1 over the words that the operation reads. The
+words are given below. Operands that come from ``issue_host`` are not register
+values and are not checked.
+
+==========================================  ==================================
+Source                                      Words checked
+==========================================  ==================================
+a D32 operand                               0
+a D64 or B64 operand                        0 and 1
+a D128 or B128 operand                      0 to 3
+a conversion's source (``issue_format``)    those of the source format
+``ST`` data                                 those of the store's format
+``MVHL`` destination, read as source 0      2 and 3 (the half it keeps)
+``MVHH`` destination, read as source 0      0 and 1 (the half it keeps)
+``MVRL`` source                             0 and 1
+``MVRH`` source                             2 and 3
+==========================================  ==================================
+
+When an operation reaches the head of the completion buffer, the words 0 and 1
+of its entry are checked if they leave as its ``retire_host`` (section 11.1).
+A failure sets mask bit ``ENTRY``.
+
+A register whose parity fails can be repaired by writing it whole: a 16-byte
+load, or any operation that writes it without reading it. Every write of a
+register writes all 128 bits and their parity (section 9).
+
+Store data is checked again before its store is offered on the memory port, so
+a store with bad data is never offered (section 16.5). While a store is
+offered, the block keeps two copies of its data, each with its own parity, and
+drives ``mreq_wdata`` word by word from a copy whose parity is good, so a fault
+in one copy while the L1 holds ``mreq_ready`` low does not reach the L1. The
+memory port itself carries no parity.
+
+16.3  Residue checks
+--------------------
+
+A residue check compares the residue of a unit's output with the residue
+predicted from that unit's own inputs, modulo 9 for decimal values, modulo 15
+for binary values and modulo 3 between BCD and binary forms of one value. The
+checks and their mask bits are listed below.
+
+=====  ==========  ===========================================================
+Bit    Name        Operations checked
+=====  ==========  ===========================================================
+0      ``ADD``     every operation whose value passes the compound adder in
+                   E4 to E6, pipeline operations and the results that the
+                   multipliers and the divide engine hand to E4
+1      ``BMUL``    the binary multiplier array product of ``MUL`` and ``FMA``
+                   in B128 and of the conversions between the radixes, with
+                   its held operands
+2      ``BFMA``    the fold of a B128 ``FMA``
+3      ``BCVT``    the BCD and binary forms of the decimal integer conversions
+                   and of the conversions between the radixes
+4      ``DMUL``    the decimal product of ``MUL`` and ``FMA`` in D64 and D128,
+                   with its held operands and multiples
+5      ``DFMA``    the fold of a D64 or D128 ``FMA``
+6      ``DDIV``    ``DIV`` and ``SQRT`` in D64 and D128
+7      ``BDIV``    ``DIV`` and ``SQRT`` in B128
+8      ``STORE``   store data with bad parity (section 16.5)
+=====  ==========  ===========================================================
+
+A check's result joins its operation's completion buffer entry no later than
+the result does, so it is known before the operation can commit. The checks add
+no cycle to any latency class.
+
+16.4  Precise errors
+--------------------
+
+An operation whose entry holds an error traps when it reaches the head, as an
+illegal operation does (section 5.2): it writes no register, no store and no
+sticky flag, its error report is pushed, every younger operation is discarded,
+and the trap is outstanding until ``trap_ack``.
+
+A divide or square root that would commit early (section 13.3) commits early
+only once its operand check of E1 has joined its entry. If that check failed,
+it traps with ``PAR`` as above. The wait is at most two cycles at the head and
+changes no latency.
+
+16.5  Deferred errors
+---------------------
+
+Two errors can be found after their operation has committed:
+
+* the residue check of a divide or square root that committed early, found
+  when its result leaves the divide engine (the cycle of its ``obs_dwb_fire``),
+* the data check of a committed store, found before the store is offered
+  (the store is then dropped and never offered), or found in the cycle the L1
+  accepts the store when both copies of one data word are bad (the data has
+  then reached the L1).
+
+A deferred error is taken in the cycle it is found. In that cycle nothing
+commits, and every operation that has not committed is discarded as at a trap
+(section 5.2), including the operation at the head of the completion buffer,
+which produces no report. The failing operation's report, which already waits
+in program order, is completed as an error report with cause ``CHK`` and mask
+bit ``DDIV`` or ``BDIV`` (the divide) or ``STORE`` (the store). The reports of
+operations that committed behind it are not changed and follow it, so an error
+report need not be the last report before the acknowledge. A trap is then
+outstanding until ``trap_ack`` (section 5.3).
+
+The failing divide writes its destination, unless a younger operation has
+already written that register, with its result and every parity bit inverted,
+and it does not change the sticky flags. Any later read of that register traps
+with ``PAR`` until the register is written whole.
+
+When a deferred error is taken while a trap is already outstanding, nothing
+more is discarded, because no operation younger than that trap can be in
+flight, and one ``trap_ack`` releases issue after both reports.
+
+16.6  Reset
+-----------
+
+Reset clears every recorded error and any outstanding trap. Registers reset to
+zero with good parity, so an access in the first cycle after a reset finds no
+error.
