@@ -1694,8 +1694,9 @@ A deferred error is taken in the cycle it is found. In that cycle nothing
 commits, and every operation that has not committed is discarded as at a trap
 (section 5.2), including the operation at the head of the completion buffer,
 which produces no report. The failing operation's report, which already waits
-in program order, is completed as an error report with cause ``CHK`` and mask
-bit ``DDIV`` or ``BDIV`` (the divide) or ``STORE`` (the store). The reports of
+in program order, is completed as an error report with cause ``CHK``. Its mask
+is that of the divide's failing checks (``DDIV`` or ``BDIV``, with ``ADD`` when
+the adder check of its result failed as well) or bit ``STORE`` (the store). The reports of
 operations that committed behind it are not changed and follow it, so an error
 report need not be the last report before the acknowledge. A trap is then
 outstanding until ``trap_ack`` (section 5.3).
