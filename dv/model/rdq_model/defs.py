@@ -13,7 +13,7 @@ TAG_W   = 8
 HOST_W  = 64
 DATA_W  = 128
 FLAG_W  = 5
-CAUSE_W = 3
+CAUSE_W = 4
 MTAG_W  = 3
 MSIZE_W = 2
 ADDR_W  = 64
@@ -107,6 +107,33 @@ CAUSE_UF    = 4
 CAUSE_NX    = 5
 CAUSE_ILL   = 6
 CAUSE_LDERR = 7
+CAUSE_CHK   = 8
+CAUSE_PAR   = 9
+
+# -----------------------------------------------------------------------------
+# Error detection
+# -----------------------------------------------------------------------------
+WORD_W = 32
+PAR_W  = 4
+
+# Checks, as bits of the CHK mask
+CHK_W     = 9
+CHK_ADD   = 0
+CHK_BMUL  = 1
+CHK_BFMA  = 2
+CHK_BCVT  = 3
+CHK_DMUL  = 4
+CHK_DFMA  = 5
+CHK_DDIV  = 6
+CHK_BDIV  = 7
+CHK_STORE = 8
+
+# Parity places, as bits of the PAR mask
+PSRC_W     = 4
+PSRC_S0    = 0
+PSRC_S1    = 1
+PSRC_S2    = 2
+PSRC_ENTRY = 3
 
 # -----------------------------------------------------------------------------
 # Control register fields

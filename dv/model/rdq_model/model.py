@@ -1,10 +1,13 @@
 # =============================================================================
 # model.py : program-order transaction model of the coprocessor
 # =============================================================================
+import copy
 from dataclasses import dataclass
 
 from . import defs
 from . import ops
+from .errors import (ALL_WORDS, HOST_RESULT, ENTRY, Deferred, Spoil, Trap, Window,
+                     register_reads)
 
 D64, D128, D32, B64, B128 = (defs.FMT_D64, defs.FMT_D128, defs.FMT_D32,
                              defs.FMT_B64, defs.FMT_B128)
@@ -72,6 +75,16 @@ CR_WRITABLE = CR_ENABLES | CR_STICKY | CR_ROUNDING
 MASK64  = (1 << 64) - 1
 MASK128 = (1 << 128) - 1
 
+# Operations that write issue_dst
+WRITES = set(LEGAL_FORMATS) - {
+    defs.OP_CMPQ, defs.OP_CMPS, defs.OP_SAMEQ, defs.OP_CLASS, defs.OP_CVTFS,
+    defs.OP_CVTFU, defs.OP_MVRL, defs.OP_MVRH, defs.OP_ST, defs.OP_RDCR,
+    defs.OP_WRCR}
+
+DIVIDES = (defs.OP_DIV, defs.OP_SQRT)
+DIVIDE_FLAGS = {defs.OP_DIV: defs.NV | defs.DZ | defs.OF | defs.UF | defs.NX,
+                defs.OP_SQRT: defs.NV | defs.NX}
+
 
 @dataclass
 class Op:
@@ -106,9 +119,38 @@ class Model:
         self.cr = 0
         self.stores = []
         self.trap_pending = False
+        self.bad = [0] * defs.NREG
+        self.window = None
+        self.unknown_store_bits = {}
 
     def trap_ack(self):
+        """A deferred error still open is taken first, because its report
+        comes ahead of the one the acknowledge answers."""
+        if self.window is not None:
+            self.take_deferred()
         self.trap_pending = False
+
+    def fork(self):
+        return copy.deepcopy(self)
+
+    # -------------------------------------------------------------------------
+    # Register faults
+    # -------------------------------------------------------------------------
+    def flip_data(self, reg, bit):
+        """A data bit of a register flips, so its word fails parity."""
+        self.regs[reg] ^= 1 << bit
+        self.bad[reg] ^= 1 << (bit // defs.WORD_W)
+
+    def flip_parity(self, reg, word):
+        self.bad[reg] ^= 1 << word
+
+    def parity_mask(self, op):
+        """PAR mask bits of the sources whose read words fail parity."""
+        mask = 0
+        for place, reg, words in register_reads(op):
+            if self.bad[reg] & words:
+                mask |= place
+        return mask
 
     # -------------------------------------------------------------------------
     # Decode
@@ -161,14 +203,48 @@ class Model:
     # -------------------------------------------------------------------------
     # Issue
     # -------------------------------------------------------------------------
-    def issue(self, op, load_error=False):
+    def issue(self, op, load_error=False, error=None):
         """Execute one accepted operation in program order. Returns its
         Report, or None when it is discarded behind an unacknowledged trap.
-        load_error is the response error bit the L1 gives a load."""
+        load_error is the response error bit the L1 gives a load, and error
+        a declaration of rdq_model.errors for a fault on this operation."""
         if self.trap_pending:
             return None
+        if self.window is not None and not self._commits_behind(op):
+            self.take_deferred()
+            return None
         if not self.is_legal(op):
+            if error is not None:
+                raise ValueError("an illegal operation reads nothing and holds no error")
             return self._trap(op, 0, defs.CAUSE_ILL)
+
+        # Precise errors
+        parity = self.parity_mask(op)
+        if isinstance(error, Trap):
+            if error.mask & ENTRY and op.opcode not in HOST_RESULT:
+                raise ValueError("only an operation with a host result has an ENTRY check")
+            if error.cause == defs.CAUSE_PAR:
+                parity |= error.mask
+            elif error.cause != defs.CAUSE_CHK:
+                raise ValueError(f"cause {error.cause} is not a detected error")
+        if parity:
+            return self._error(op, defs.CAUSE_PAR, parity)
+        if isinstance(error, Trap):
+            return self._error(op, error.cause, error.mask)
+        if isinstance(error, Deferred):
+            return self._deferred(op, error)
+
+        report = self._execute(op, load_error)
+        if isinstance(error, Spoil) and not report.trap:
+            if op.opcode not in WRITES:
+                raise ValueError("a spoiled result needs an operation that writes a register")
+            for bit in error.data_bits:
+                self.flip_data(op.dst, bit)
+            for word in error.parity_words:
+                self.flip_parity(op.dst, word)
+        return report
+
+    def _execute(self, op, load_error):
 
         handler = {
             defs.OP_MVHL: self._move_to_register,
@@ -188,6 +264,10 @@ class Model:
         self.trap_pending = True
         return Report(op.tag & 0xFF, flags, 1, cause, 0)
 
+    def _error(self, op, cause, mask):
+        self.trap_pending = True
+        return Report(op.tag & 0xFF, 0, 1, cause, mask)
+
     def _commit(self, op, flags=0, result=None, host=None):
         """Retire a non-trapping operation, or trap on an enabled flag."""
         enabled = flags & (self.cr >> defs.CR_EN_LO) & 0x1F
@@ -196,6 +276,9 @@ class Model:
             return self._trap(op, flags, cause)
         if result is not None:
             self.regs[op.dst] = result & MASK128
+            self.bad[op.dst] = 0
+            if self.window is not None and self.window.dst == op.dst:
+                self.window.overwritten = True
         self.cr |= (flags & 0x1F) << defs.CR_FL_LO
         return Report(op.tag & 0xFF, flags, 0, defs.CAUSE_NONE,
                       (host or 0) & MASK64)
@@ -260,3 +343,77 @@ class Model:
         for offset in range(size):
             self.mem[address + offset] = (data >> (8 * offset)) & 0xFF
         return report
+
+    # -------------------------------------------------------------------------
+    # Deferred errors
+    # -------------------------------------------------------------------------
+    def _deferred(self, op, error):
+        """The operation commits and its report becomes a CHK report. The
+        error is taken later, by take_deferred or by the first younger
+        operation that cannot commit while it is outstanding."""
+        if self.window is not None:
+            raise ValueError("only one deferred error can be outstanding")
+        tag = op.tag & 0xFF
+        if op.opcode in DIVIDES:
+            enables = (self.cr >> defs.CR_EN_LO) & 0x1F
+            if enables & DIVIDE_FLAGS[op.opcode]:
+                raise ValueError("an enabled trap keeps the divide from committing early")
+            outcome = ops.execute(op.opcode, op.fmt, self.rounding(op),
+                                  self.regs[op.src0], self.regs[op.src1],
+                                  self.regs[op.src2], op.host & MASK64)
+            self.window = Window("divide", tag, dst=op.dst,
+                                 result=outcome.result & MASK128)
+            check = defs.CHK_BDIV if op.fmt == B128 else defs.CHK_DDIV
+        elif op.opcode == defs.OP_ST:
+            address, size = self._access(op)
+            if error.reached:
+                data = self.regs[op.src0] & ((1 << (8 * size)) - 1)
+                unknown = 0
+                for word in error.words:
+                    unknown |= ((1 << defs.WORD_W) - 1) << (defs.WORD_W * word)
+                unknown &= (1 << (8 * size)) - 1
+                self.unknown_store_bits[len(self.stores)] = unknown
+                self.stores.append((address, size, data))
+                for offset in range(size):
+                    if unknown >> (8 * offset) & 0xFF:
+                        self.mem.pop(address + offset, None)
+                    else:
+                        self.mem[address + offset] = (data >> (8 * offset)) & 0xFF
+            self.window = Window("store", tag, span=(address, address + size))
+            check = defs.CHK_STORE
+        else:
+            raise ValueError("only a divide, a square root or a store has a deferred error")
+        return Report(tag, 0, 1, defs.CAUSE_CHK, 1 << check)
+
+    def _commits_behind(self, op):
+        """Whether a younger operation can commit before the outstanding
+        deferred error is found. Anything that waits for the divide's
+        result, for the idle divide engine or for the store to be accepted
+        cannot."""
+        window = self.window
+        if not self.is_legal(op):
+            return True
+        if window.kind == "divide":
+            if op.opcode in DIVIDES or op.opcode in (defs.OP_RDCR, defs.OP_WRCR):
+                return False
+            if not window.overwritten:
+                return all(reg != window.dst for _, reg, _ in register_reads(op))
+            return True
+        if op.opcode == defs.OP_LD:
+            address, size = self._access(op)
+            low, high = window.span
+            return not (address < high and low < address + size)
+        return True
+
+    def take_deferred(self):
+        """The outstanding deferred error is taken now: a divide writes its
+        result with every parity bit inverted unless a younger operation
+        wrote the register, and nothing that has not committed survives."""
+        window = self.window
+        if window is None:
+            raise ValueError("no deferred error is outstanding")
+        if window.kind == "divide" and not window.overwritten:
+            self.regs[window.dst] = window.result
+            self.bad[window.dst] = ALL_WORDS
+        self.window = None
+        self.trap_pending = True
