@@ -12,6 +12,8 @@ SIM_TIMEOUT  ?= 1800
 SIM_RANDOM_STATE = --two-state=random:$(SIM_SEED) --two-state-module $(TOP)
 SIM_RUN       = SIM_SEED=$(SIM_SEED) SIM_TIMEOUT=$(SIM_TIMEOUT) PYTHON=$(PYTHON) \
                 bash tools/cocotb_poppy.sh
+# Compile option that defines a macro, as $(call sim_define,NAME)
+sim_define    = -D$(1)
 
 # ----------------------------------------------------------------------------
 # Gate-level simulation
