@@ -196,7 +196,14 @@ $(BUILD)/top/%/results.xml: FORCE
 	@$(call need_tools,$(SIM_TOOL))
 	@$(call need_file,$(TOP_LIST))
 	@$(call need_file,$(CHK_LIST))
-	$(SIM_RUN) $(@D) $(TOP) $* dv/tb -I$(INCLUDE) -f $(TOP_LIST) -f $(CHK_LIST)
+	$(SIM_RUN) $(@D) $(TOP) $* dv/tb $(FAULT_FLAGS) -I$(INCLUDE) -f $(TOP_LIST) -f $(CHK_LIST)
+
+# Fault tests
+# The test_top_err_* modules inject faults, so they are compiled with
+# RDQ_FAULT_RUN, which turns off the checkers' datapath assertions that an
+# injected fault can fire. The protocol assertions stay on.
+FAULT_FLAGS :=
+$(BUILD)/top/test_top_err_%/results.xml: FAULT_FLAGS = $(call sim_define,RDQ_FAULT_RUN)
 
 # Random start state
 # These modules run a second time with every flop of rdq_top starting from a

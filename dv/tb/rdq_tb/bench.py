@@ -96,19 +96,18 @@ class Bench:
         self.log.setLevel(logging.INFO)
         streams = random.Random(seed)
         self.rng = random.Random(streams.getrandbits(32))
-        self.model = Model()
-        self.model.reset()
+        model = Model()
+        model.reset()
         self.errors = []
 
         self.issue = IssueDriver(dut, random.Random(streams.getrandbits(32)))
         self.retire = RetireMonitor(dut, random.Random(streams.getrandbits(32)))
         self.trap = TrapAckDriver(dut, random.Random(streams.getrandbits(32)))
         self.l1 = L1Model(dut, random.Random(streams.getrandbits(32)))
-        self.scoreboard = Scoreboard(self.model, self.error)
+        self.scoreboard = Scoreboard(model, self.error)
         self.scoreboard.load_error = lambda op: (op.host & ((1 << 64) - 1)) in self.l1.error_addresses
         self.scoreboard.memory_default = lambda address: self.l1.memory.get(address, 0)
-        self.stores_checked = 0
-        self.latency = LatencyMonitor(self.model, self.error)
+        self.latency = LatencyMonitor(model, self.error)
         self.observe = None
         self.wb_nets = ()
         if not NETLIST:
@@ -147,6 +146,14 @@ class Bench:
         self.hung = False
         self.random_inputs = False
         self.reset_ack_pulses = False
+
+    @property
+    def model(self):
+        return self.scoreboard.model
+
+    @property
+    def stores_checked(self):
+        return self.scoreboard.stores_checked
 
     # ------------------------------------------------------------------------
     # Errors
@@ -207,7 +214,6 @@ class Bench:
         self.latency.clear()
         self.l1.reset()
         self.model.mem = dict(self.l1.memory)
-        self.stores_checked = 0
         self.trap.clear()
         self.trap.pulse = False
         self.retire.clear()
@@ -321,7 +327,8 @@ class Bench:
                 self.l1.expect_requests = True
             if TRACE:
                 self.log.info(f"cycle {cycle}: accept tag={tag} {instr.text()} -> {report}")
-            if report is not None and report.trap:
+            # A trap behind an open deferred error shares its acknowledge
+            if report is not None and report.trap and not self.scoreboard.grouped:
                 record = TrapRecord(tag, cycle)
                 self.trap_records.append(record)
                 self.trap_history.append(record)
@@ -349,9 +356,8 @@ class Bench:
         else:
             report, transferred = self.retire.sample(
                 lambda message: self.error(f"cycle {cycle}: {message}"))
-            waiting = self.scoreboard.expected
             unexpected = (report is not None and report.trap
-                          and not (waiting and waiting[0][0].trap))
+                          and not self.scoreboard.trap_due())
             if unexpected and self.unexpected_trap is None and not self.trap.outstanding:
                 self.unexpected_trap = cycle
             if transferred:
@@ -443,18 +449,10 @@ class Bench:
     def _check_store(self, cycle, request):
         """Stores leave in program order, each one a committed store of the
         model with its address, size and data."""
-        stores = self.model.stores
-        if self.stores_checked >= len(stores):
-            self.error(f"cycle {cycle}: store request {request.address:#x} with no committed "
-                       f"store left in the model")
-            return
-        address, size, data = stores[self.stores_checked]
-        self.stores_checked += 1
-        seen = (request.address, SIZE_BYTES.get(request.size), request.data)
-        if seen != (address, size, data):
-            self.error(f"cycle {cycle}: store request address={seen[0]:#x} bytes={seen[1]} "
-                       f"data={seen[2]:#x}, model address={address:#x} bytes={size} "
-                       f"data={data:#x}")
+        problem = self.scoreboard.observe_store(request.address, SIZE_BYTES.get(request.size),
+                                                request.data)
+        if problem is not None:
+            self.error(f"cycle {cycle}: {problem}")
 
     # ------------------------------------------------------------------------
     # Trap tracking
@@ -501,8 +499,7 @@ class Bench:
         # The trap report is pushed when the trap is taken and offered at the
         # earliest in the next cycle, in which the trap is outstanding.
         offered = read(self.retire.valid) == 1 and read(self.retire.trap) == 1
-        waiting = self.scoreboard.expected
-        if offered and waiting and waiting[0][0].trap and self._unreported_trap() is live:
+        if offered and self.scoreboard.trap_due() and self._unreported_trap() is live:
             if live.outstanding_from is None:
                 if live.clear_until == cycle:
                     self.error(f"cycle {cycle}: trap report of tag {live.tag} offered while "
@@ -545,7 +542,7 @@ class Bench:
             self.occupancy = 0
         if verdict != "honoured":
             return
-        self.model.trap_ack()
+        self.scoreboard.trap_ack()
         live.acked = cycle
         self.trap.clear()
         self.trap_visible = None

@@ -3,10 +3,11 @@
 # ============================================================================
 
 from collections import deque
+from dataclasses import dataclass, field
 
-from rdq_model import Op
+from rdq_model import Model, Op
 
-from .encodings import (CAUSE_NAMES, CLASS_LATENCY, OP, WRITES_REGISTER, flag_text,
+from .encodings import (CAUSE, CAUSE_NAMES, CLASS_LATENCY, OP, WRITES_REGISTER, flag_text,
                         latency_class)
 
 LOAD = OP.LD
@@ -26,14 +27,32 @@ def producer_text(instr, sources, written):
 # ----------------------------------------------------------------------------
 # Scoreboard
 # ----------------------------------------------------------------------------
+ERROR_CAUSES = (CAUSE.CHK, CAUSE.PAR)
+
+
+@dataclass
+class Line:
+    """One possible history: a model and the reports it still expects."""
+    model:    Model
+    expected: deque = field(default_factory=deque)
+
+
+def report_fields(report):
+    return (report.tag, report.flags, int(report.trap), report.cause, report.host)
+
+
 class Scoreboard:
     """Runs every accepted operation through the model in acceptance order
-    and compares the retire reports with its predictions."""
+    and compares the retire reports with its predictions.
+
+    A deferred error leaves open how many younger operations commit behind
+    it before it is taken. The scoreboard then keeps one line per count, in
+    ascending order, and drops every line that a report or a store request
+    contradicts."""
 
     def __init__(self, model, error):
-        self.model = model
+        self.lines = [Line(model)]
         self.error = error
-        self.expected = deque()
         self.producer = {}
         self.readback = {}
         self.accepted = 0
@@ -45,17 +64,55 @@ class Scoreboard:
         self.load_error = lambda op: False
         self.memory_default = lambda address: 0
         self.observed = []
+        self.faults = 0
+        self.stores_checked = 0
+        self.grouped = False
+        self.tags = {}
+        self.accept_cycles = {}
+        self.by_tag = {}
+
+    @property
+    def model(self):
+        return self.lines[0].model
+
+    @property
+    def expected(self):
+        """The reports due in the line that expects the fewest."""
+        return self.lines[0].expected
+
+    def trap_due(self):
+        return any(line.expected and line.expected[0][0].trap for line in self.lines)
 
     def clear(self):
+        del self.lines[1:]
         self.expected.clear()
         self.producer.clear()
+        self.faults = 0
+        self.stores_checked = 0
+        self.grouped = False
 
-    def accept(self, instr, tag, cycle):
-        model = self.model
-        op = Op(opcode=instr.opcode, fmt=instr.fmt, rm=instr.rm, src0=instr.src0,
-                src1=instr.src1, src2=instr.src2, dst=instr.dst, tag=tag,
-                host=instr.host)
-        sources = (model.regs[instr.src0], model.regs[instr.src1])
+    # ------------------------------------------------------------------------
+    # Faults and acknowledge
+    # ------------------------------------------------------------------------
+    def flip_data(self, reg, bit):
+        self.faults += 1
+        for line in self.lines:
+            line.model.flip_data(reg, bit)
+
+    def flip_parity(self, reg, word):
+        self.faults += 1
+        for line in self.lines:
+            line.model.flip_parity(reg, word)
+
+    def trap_ack(self):
+        for line in self.lines:
+            line.model.trap_ack()
+        self.grouped = False
+
+    # ------------------------------------------------------------------------
+    # Accept
+    # ------------------------------------------------------------------------
+    def _issue(self, model, op, instr):
         load_error = False
         if instr.opcode == LOAD and model.is_legal(op) and not model.trap_pending:
             # Bytes no store has written read as the L1's initial contents
@@ -64,30 +121,86 @@ class Scoreboard:
                 if byte not in model.mem:
                     model.mem[byte] = self.memory_default(byte)
             load_error = self.load_error(op)
-        report = model.issue(op, load_error) if instr.opcode == LOAD else model.issue(op)
+        return model.issue(op, load_error, instr.error)
+
+    def _branch(self):
+        """Before a younger operation is run, the line whose deferred error
+        is still open gets a copy in which the error is taken now."""
+        for index, line in enumerate(self.lines):
+            model = line.model
+            if model.window is not None and not model.trap_pending:
+                taken = model.fork()
+                taken.take_deferred()
+                self.lines.insert(index, Line(taken, deque(line.expected)))
+                return
+
+    def accept(self, instr, tag, cycle):
+        op = Op(opcode=instr.opcode, fmt=instr.fmt, rm=instr.rm, src0=instr.src0,
+                src1=instr.src1, src2=instr.src2, dst=instr.dst, tag=tag,
+                host=instr.host)
+        if instr.error is not None:
+            self.faults += 1
+        self.tags[id(instr)] = tag
+        self.accept_cycles[id(instr)] = cycle
+        self.by_tag[tag] = instr
+        self.grouped = any(line.model.window is not None for line in self.lines)
+        self._branch()
+        last = self.lines[-1].model
+        sources = (last.regs[instr.src0], last.regs[instr.src1])
+        outcomes = [self._issue(line.model, op, instr) for line in self.lines]
+        report = outcomes[-1]
         self.accepted += 1
         if report is None:
             self.discarded += 1
-            return op, None
-        written = model.regs[instr.dst]
-        if instr.opcode in WRITES_REGISTER and not report.trap:
-            self.producer[instr.dst] = (instr, sources, written)
+        else:
+            written = last.regs[instr.dst]
+            if instr.opcode in WRITES_REGISTER and not report.trap:
+                self.producer[instr.dst] = (instr, sources, written)
         if instr.readback is not None:
             context = self.producer.get(instr.readback[0])
         else:
-            context = (instr, sources, written)
-        self.expected.append((report, instr, cycle, context))
+            context = (instr, sources, last.regs[instr.dst])
+        for line, outcome in zip(self.lines, outcomes):
+            if outcome is not None:
+                line.expected.append((outcome, instr, cycle, context))
         return op, report
+
+    # ------------------------------------------------------------------------
+    # Reports
+    # ------------------------------------------------------------------------
+    def _alarm(self, seen, wanted):
+        """Name a CHK or PAR report that no declared fault explains."""
+        if not seen.trap or seen.cause not in ERROR_CAUSES:
+            return ""
+        if wanted is not None and wanted[2] and wanted[3] == seen.cause:
+            return ""
+        name = CAUSE_NAMES[seen.cause]
+        if self.faults == 0:
+            return f"false alarm, {name} trap with mask {seen.host:#x} while no fault was injected: "
+        return f"unexpected {name} trap with mask {seen.host:#x}: "
 
     def observe(self, seen, cycle):
         self.reports += 1
-        if not self.expected:
-            self.error(f"cycle {cycle}: extra report {report_text(seen.tag, seen.flags, seen.trap, seen.cause, seen.host)}")
-            return None
-        report, instr, issued, context = self.expected.popleft()
-        self.observed.append((cycle, report.tag, instr))
-        wanted = (report.tag, report.flags, int(report.trap), report.cause, report.host)
         got = (seen.tag, seen.flags, seen.trap, seen.cause, seen.host)
+        matching = [line for line in self.lines
+                    if line.expected and report_fields(line.expected[0][0]) == got]
+        if matching:
+            self.lines = matching
+        elif not any(line.expected for line in self.lines):
+            self.error(f"cycle {cycle}: {self._alarm(seen, None)}extra report "
+                       f"{report_text(*got)}")
+            return None
+        else:
+            # No line explains the report: judge it by the first line that
+            # expects one, so that the run goes on and reports the later
+            # mismatches.
+            self.lines = [next(line for line in self.lines if line.expected)]
+        entry = self.expected[0]
+        for line in self.lines:
+            line.expected.popleft()
+        report, instr, issued, context = entry
+        self.observed.append((cycle, report.tag, instr))
+        wanted = report_fields(report)
         if report.trap:
             self.traps += 1
             self.last_cause = report.cause
@@ -95,13 +208,41 @@ class Scoreboard:
             self.readback[instr.readback] = seen.host
         if wanted != got:
             self.mismatches += 1
-            message = (f"cycle {cycle}: report mismatch for {instr.text()} (accepted cycle {issued})\n"
+            message = (f"cycle {cycle}: {self._alarm(seen, wanted)}report mismatch for "
+                       f"{instr.text()} (accepted cycle {issued})\n"
                        f"    expected {report_text(*wanted)}\n"
                        f"    seen     {report_text(*got)}")
             if context:
                 message += "\n    " + producer_text(*context)
             self.error(message)
         return report, instr
+
+    # ------------------------------------------------------------------------
+    # Stores
+    # ------------------------------------------------------------------------
+    def observe_store(self, address, size, data):
+        """Match one accepted store request, in order, with the committed
+        stores. Returns the text of a mismatch or None."""
+        index = self.stores_checked
+        self.stores_checked += 1
+        matching = []
+        for line in self.lines:
+            stores = line.model.stores
+            if index < len(stores):
+                unknown = line.model.unknown_store_bits.get(index, 0)
+                want_address, want_size, want_data = stores[index]
+                if (want_address, want_size) == (address, size) and \
+                        (want_data ^ data) & ~unknown == 0:
+                    matching.append(line)
+        if matching:
+            self.lines = matching
+            return None
+        stores = self.model.stores
+        if index >= len(stores):
+            return f"store request {address:#x} with no committed store left in the model"
+        want_address, want_size, want_data = stores[index]
+        return (f"store request address={address:#x} bytes={size} data={data:#x}, "
+                f"model address={want_address:#x} bytes={want_size} data={want_data:#x}")
 
 
 # ----------------------------------------------------------------------------

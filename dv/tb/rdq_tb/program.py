@@ -26,6 +26,7 @@ class Instr:
     host:   int = 0
     note:   str = ""
     readback: tuple = None
+    error:  object = None
 
     def text(self):
         name = OPCODE_NAMES.get(self.opcode, f"op{self.opcode:#04x}")
