@@ -930,3 +930,123 @@ own timing.
      - Every decimal divide or square root that is not cancelled hands over
        at its class offset and only then, a start finds the divider idle,
        and the idle result bundle is zero.
+
+7  Error Detection Tests
+========================
+
+The error checks of section 16 of the interface specification are tested by
+injecting faults into named flops of the running design, as described in
+section 5 of ``dv/tb/README.rst``. Each test declares its faults to the
+model, which predicts the error report, the discarded operations and every
+register, store and sticky flag that follows. The scoreboard compares the
+report stream, every store request and the final read-back of all registers
+with the model, so a corrupt value that reaches a register, the memory port
+or a report fails the test. Every other top-level test checks that no
+``CHK`` or ``PAR`` report appears without a fault.
+
+7.1  Tests
+----------
+
+The fault tests are listed below. Each module runs in a few thousand cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Case
+   * - ``test_parity_register_places``
+     - A data or parity bit of a register inverted, then read as s0, s1 and
+       s2 of an ``FMA`` in D64, D128 and B128. ``PAR`` with the place's
+       mask bit, younger operations discarded, repair by a 16-byte load.
+   * - ``test_parity_words_not_read``
+     - A bad word that a D32 conversion, ``MVRL``, ``MVRH`` or a D64
+       operation does not read raises nothing. A half move that keeps the
+       good half repairs the other.
+   * - ``test_parity_entry_operand``
+     - A data or parity bit of a completion buffer entry inverted while a
+       slow multiply holds the head, then read by a dependent from the
+       entry. ``PAR`` in the dependent's place, and the producer's register
+       keeps the damage until a whole write.
+   * - ``test_parity_entry_host_result``
+     - Word 0 of a ``CMPQ`` entry and the parity of word 1 of an ``MVRL``
+       entry give ``PAR`` with ``ENTRY``. A bad word 2 of an ``MVRL`` entry
+       raises nothing.
+   * - ``test_parity_operand_flops``
+     - An E1 operand bit or parity bit inverted in the E1 cycle, in each
+       place of a B128 ``FMA`` and in s1 of a D64 ``FMA``.
+   * - ``test_parity_reset_after_error``
+     - Reset while a ``PAR`` trap is outstanding, and reads of the former
+       bad register in the first cycle after the reset.
+   * - ``test_deferred_divide``
+     - D128 ``DIV`` and ``SQRT`` and B128 ``DIV`` and ``SQRT`` committed
+       early with the divide engine's check output forced in E6. ``CHK``
+       with ``DDIV`` or ``BDIV``, any in-order count of younger reports,
+       the destination poisoned or kept by a younger writer, reads, a half
+       move and a whole write of it.
+   * - ``test_deferred_divide_dense_commits``
+     - The same with a younger operation accepted every cycle, so the error
+       is taken in a cycle with a commit due.
+   * - ``test_deferred_and_precise_together``
+     - An illegal operation traps behind a running early-committed divide
+       whose check then fails. Both reports, one acknowledge.
+   * - ``test_divide_operand_parity``
+     - An E1 operand fault in each source of a D128 and B128 divide and
+       square root that would commit early, in an empty buffer and behind
+       three older operations. ``PAR``, and nothing commits.
+   * - ``test_deferred_store_before_offer``
+     - A committed D128 store waits behind a store held by the L1 while its
+       queue data or parity is inverted. ``CHK`` with ``STORE``, and the
+       store never reaches the L1.
+   * - ``test_offered_store_copies``
+     - A D128 store held offered for 200 cycles with one word of each copy
+       damaged, either copy first, and the L1 gets the right data without a
+       report. With both copies of one word bad at acceptance, the store
+       reaches the L1 and reports ``CHK`` with ``STORE``.
+
+These tests are listed in ``dv/known_failures.txt`` until the error
+detection RTL is in this tree.
+
+7.2  Cover points
+-----------------
+
+The cover points below are planned for the bound checkers and are not yet
+collected, so no figure is claimed for them. The test named for each point
+is the one meant to reach it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Point
+     - Reached by
+   * - ``PAR`` reported with each of ``S0``, ``S1``, ``S2``
+     - ``test_parity_register_places``, ``test_parity_operand_flops``
+   * - ``PAR`` reported with ``ENTRY``
+     - ``test_parity_entry_host_result``
+   * - ``PAR`` found on a completion buffer operand, a register file
+       operand and an E1 operand flop
+     - ``test_parity_entry_operand``, ``test_parity_register_places``,
+       ``test_parity_operand_flops``
+   * - ``CHK`` reported with each of ``DDIV``, ``BDIV`` and ``STORE``
+     - ``test_deferred_divide``, ``test_deferred_store_before_offer``
+   * - Deferred divide error with 0 and with more than 0 younger reports
+       behind it
+     - ``test_deferred_divide``, ``test_deferred_divide_dense_commits``
+   * - Deferred error taken in a cycle with a commit due
+     - ``test_deferred_divide_dense_commits``
+   * - Deferred error taken while a trap is outstanding
+     - ``test_deferred_and_precise_together``
+   * - Store dropped before its offer, store reaching the L1 with both
+       copies of a word bad
+     - ``test_deferred_store_before_offer``, ``test_offered_store_copies``
+   * - One copy of an offered store bad, for each copy
+     - ``test_offered_store_copies``
+   * - Early commit held back by a pending E1 operand check, and a
+       ``PAR`` trap of a divide that would commit early
+     - ``test_divide_operand_parity``
+   * - Read of a poisoned register
+     - ``test_deferred_divide``
+   * - ``CHK`` with each of ``ADD``, ``BMUL``, ``BFMA``, ``BCVT``,
+       ``DMUL`` and ``DFMA``
+     - no directed test yet, left to the fault campaign

@@ -205,6 +205,14 @@ def store_setup():
             + move_in(WIDE, decimal_finite(D128, 0, 10 ** 30 + 1, -3)))
 
 
+async def restart(bench, program):
+    """Reset before a round that injects into the store queue, so that its
+    entries are allocated in order from the first again."""
+    await bench.drain()
+    await bench.reset()
+    await bench.run(program)
+
+
 def performed_at(bench, address):
     return [request for request in bench.l1.performed_stores if request.address == address]
 
@@ -217,6 +225,8 @@ async def test_deferred_store_before_offer(dut):
     bench, faults = await open_fault_bench(dut, "test_deferred_store_before_offer")
     await bench.run(store_setup())
     for round_index, (template, bit) in enumerate(((STORE_DATA, 77), (STORE_PARITY, 0))):
+        if round_index:
+            await restart(bench, store_setup())
         first = store(FMT.D128, NUMERATOR, MEMORY + 0x20 * round_index, note="held by the L1")
         failing = store(FMT.D128, DENOMINATOR, MEMORY + 0x20 * round_index + 0x10,
                         note="data damaged in the queue")
@@ -248,6 +258,8 @@ async def test_offered_store_copies(dut):
               ((OFFER_DATA, 5), (STORE_PARITY, 2)),
               ((STORE_DATA, 70), (OFFER_DATA, 66)))
     for round_index, flips in enumerate(rounds):
+        if round_index:
+            await restart(bench, store_setup())
         words = {bit // 32 if template in (STORE_DATA, OFFER_DATA) else bit
                  for template, bit in flips}
         instr = store(FMT.D128, NUMERATOR, MEMORY + 0x100 + 0x10 * round_index,

@@ -127,6 +127,14 @@ def slow_setup():
             + move_in(SLOW_B, decimal_finite(D128, 0, 98765432109876543, 0)))
 
 
+async def restart(bench, program):
+    """Reset before a round that injects into the completion buffer, so
+    that its entries are allocated in order from the first again."""
+    await bench.drain()
+    await bench.reset()
+    await bench.run(program)
+
+
 def slow():
     """A D128 multiply at the head keeps younger results in their entries
     for about 40 cycles."""
@@ -144,6 +152,8 @@ async def test_parity_entry_operand(dut):
     await bench.run(slow_setup() + move_in(A, operands[0]) + move_in(B, operands[1]))
     for round_index, (spoil, place) in enumerate(((Spoil(data_bits=(70,)), S0),
                                                   (Spoil(parity_words=(1,)), S1))):
+        if round_index:
+            await restart(bench, slow_setup() + move_in(A, operands[0]) + move_in(B, operands[1]))
         producer = arith(OP.ADD, FMT.D128, RM.RNE, A, B, RESULT, note="producer")
         producer.error = spoil
         bench.push([slow(), producer])
@@ -179,7 +189,9 @@ async def test_parity_entry_host_result(dut):
     rounds = ((arith(OP.CMPQ, FMT.D128, RM.RNE, A, B, 0, note="compare"), ENTRY_DATA, 0, True),
               (Instr(OP.MVRL, src0=A, note="move out"), ENTRY_PARITY, 1, True),
               (Instr(OP.MVRL, src0=B, note="move out, word 2 bad"), ENTRY_PARITY, 2, False))
-    for instr, template, bit, traps_expected in rounds:
+    for round_index, (instr, template, bit, traps_expected) in enumerate(rounds):
+        if round_index:
+            await restart(bench, slow_setup() + move_in(A, operands[0]) + move_in(B, operands[1]))
         if traps_expected:
             instr.error = parity_error(ENTRY)
         traps = bench.scoreboard.traps
