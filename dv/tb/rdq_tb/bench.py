@@ -366,7 +366,7 @@ class Bench:
                 expected = self.scoreboard.observe(report, cycle)
                 if expected is not None:
                     if self.observe is not None:
-                        self.latency.reported(cycle, expected[0].tag, expected[1])
+                        self.latency.reported(cycle, expected[0].tag, expected[1], expected[0])
                     if expected[0].trap:
                         self._trap_reported(cycle)
                 # A trap that the model did not predict is acknowledged as

@@ -315,11 +315,15 @@ class LatencyMonitor:
             self.error(f"cycle {cycle}: latency {latency} for {instr.text()}, "
                        f"class {label} expects {expected}")
 
-    def reported(self, cycle, tag, instr):
+    def reported(self, cycle, tag, instr, report=None):
         """A report left the block: its operation must have been through IS,
-        and through its result write unless it is illegal."""
+        and through its result write unless it is illegal. An operation with
+        a detected error traps at the head as an illegal one does, so its
+        report may leave before its result write."""
         if tag in self.written:
             del self.written[tag]
+            return
+        if report is not None and report.trap and report.cause in ERROR_CAUSES:
             return
         if tag in self.started:
             label = self.started[tag][3]
