@@ -199,11 +199,13 @@ $(BUILD)/top/%/results.xml: FORCE
 	$(SIM_RUN) $(@D) $(TOP) $* dv/tb $(FAULT_FLAGS) -I$(INCLUDE) -f $(TOP_LIST) -f $(CHK_LIST)
 
 # Fault tests
-# The test_top_err_* modules inject faults, so they are compiled with
-# RDQ_FAULT_RUN, which turns off the checkers' datapath assertions that an
-# injected fault can fire. The protocol assertions stay on.
+# These modules inject faults, so they are compiled with RDQ_FAULT_RUN,
+# which turns off the checkers' datapath assertions that an injected fault
+# can fire. The protocol assertions stay on.
+FAULT_TESTS := $(filter test_top_err_%,$(TOP_TESTS))
 FAULT_FLAGS :=
-$(BUILD)/top/test_top_err_%/results.xml: FAULT_FLAGS = $(call sim_define,RDQ_FAULT_RUN)
+$(foreach test,$(FAULT_TESTS),\
+    $(eval $(BUILD)/top/$(test)/results.xml: FAULT_FLAGS = $$(call sim_define,RDQ_FAULT_RUN)))
 
 # Random start state
 # These modules run a second time with every flop of rdq_top starting from a

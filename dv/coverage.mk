@@ -60,7 +60,7 @@ COV_EXCLUSIONS := dv/cover_exclusions.txt
 # The fault tests write internal flops, which this build does not make
 # public, and need the checkers' fault define, so they run in the simulator
 # alone.
-COV_TOP_TESTS   := $(filter-out test_top_err_%,$(patsubst dv/tb/%.py,%,$(wildcard dv/tb/test_*.py)))
+COV_TOP_TESTS   := $(filter-out $(FAULT_TESTS),$(patsubst dv/tb/%.py,%,$(wildcard dv/tb/test_*.py)))
 COV_TOP_RESULTS := $(foreach test,$(COV_TOP_TESTS),$(COV_BUILD)/top/$(test)/results.xml)
 
 $(COV_BUILD)/top/obj/build.done: $(COV_TOP_LIST) $(COV_CHK_LIST) $(COV_TOP_SRCS) $(COV_DEPS)
