@@ -947,7 +947,9 @@ or a report fails the test. Every other top-level test checks that no
 7.1  Tests
 ----------
 
-The fault tests are listed below. Each module runs in a few thousand cycles.
+The fault tests are listed below, in the modules ``test_top_err_parity``,
+``test_top_err_deferred`` and ``test_top_err_checks``. Each module runs in a
+few thousand cycles.
 
 .. list-table::
    :header-rows: 1
@@ -1004,6 +1006,19 @@ The fault tests are listed below. Each module runs in a few thousand cycles.
        report. With both copies of one word bad at acceptance, the store
        reaches the L1 and reports ``CHK`` with ``STORE``.
 
+   * - ``test_check_each_unit``
+     - The check output of the compound adder, the binary multiplier
+       (``BMUL``, ``BFMA``, ``BCVT``) and the decimal multiplier (``DMUL``,
+       ``DFMA``) forced for one operation. ``CHK`` with that check's bit,
+       nothing written, younger operations discarded.
+   * - ``test_check_divide_not_early``
+     - A D128 and a B128 divide that cannot commit early because the
+       inexact trap is enabled, with the divider check forced. A precise
+       ``CHK`` with ``DDIV`` or ``BDIV`` that wins over the enabled flag.
+   * - ``test_check_with_parity_error``
+     - A bad operand and a failing adder check on one operation report
+       ``PAR`` alone.
+
 These tests are listed in ``dv/known_failures.txt`` until the error
 detection RTL is in this tree.
 
@@ -1049,4 +1064,8 @@ is the one meant to reach it.
      - ``test_deferred_divide``
    * - ``CHK`` with each of ``ADD``, ``BMUL``, ``BFMA``, ``BCVT``,
        ``DMUL`` and ``DFMA``
-     - no directed test yet, left to the fault campaign
+     - ``test_check_each_unit``
+   * - Precise ``CHK`` of a divide that did not commit early
+     - ``test_check_divide_not_early``
+   * - ``PAR`` and a failing check on one operation
+     - ``test_check_with_parity_error``

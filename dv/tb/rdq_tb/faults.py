@@ -23,6 +23,7 @@ STORE_PARITY    = "u_rf.u_mem.u_sq.gen_entry[{index}].par_q"
 OFFER_DATA      = "u_rf.u_mem.mreq_wdata"
 OFFER_PARITY    = "u_rf.u_mem.mreq_wpar"
 LOAD_DATA       = "u_rf.u_mem.u_lq.ldq_wb_data"
+LOAD_PARITY     = "u_rf.u_mem.u_lq.ldq_wb_par"
 CHECK_NETS      = {"bmul": "bmul_chk_e6", "dmul": "dmul_chk_e6", "div": "div_chk_e6",
                    "add": "add_chk_e8"}
 
