@@ -210,7 +210,7 @@ class Model:
         a declaration of rdq_model.errors for a fault on this operation."""
         if self.trap_pending:
             return None
-        if self.window is not None and not self._commits_behind(op):
+        if self.window is not None and not self.commits_behind(op):
             self.take_deferred()
             return None
         if not self.is_legal(op):
@@ -385,7 +385,7 @@ class Model:
             raise ValueError("only a divide, a square root or a store has a deferred error")
         return Report(tag, 0, 1, defs.CAUSE_CHK, 1 << check)
 
-    def _commits_behind(self, op):
+    def commits_behind(self, op):
         """Whether a younger operation can commit before the outstanding
         deferred error is found. Anything that waits for the divide's
         result, for the idle divide engine or for the store to be accepted

@@ -142,3 +142,12 @@ def test_unreported_commit_fails():
     run.accept(Instr(defs.OP_MVRL, src0=16))
     run.see(run.tag - 1, host=from_decimal(DEC64, Decimal("2")))
     assert run.errors and "mismatch" in run.errors[0]
+
+
+def test_reader_of_the_quotient_ends_the_counts():
+    run = prepared()
+    first, _ = divide_and_younger(run, 2)
+    assert run.accept(Instr(defs.OP_MVRL, src0=QUOTIENT)) is None
+    assert run.accept(arith(defs.OP_ADD, D64, defs.RM_RNE, 3, 3, 21)) is None
+    assert len(run.board.lines) == 3
+    assert all(line.model.window is None for line in run.board.lines)

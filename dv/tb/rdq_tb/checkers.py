@@ -123,12 +123,13 @@ class Scoreboard:
             load_error = self.load_error(op)
         return model.issue(op, load_error, instr.error)
 
-    def _branch(self):
-        """Before a younger operation is run, the line whose deferred error
-        is still open gets a copy in which the error is taken now."""
+    def _branch(self, op):
+        """Before a younger operation that can commit is run, the line whose
+        deferred error is still open gets a copy in which the error is taken
+        now."""
         for index, line in enumerate(self.lines):
             model = line.model
-            if model.window is not None and not model.trap_pending:
+            if model.window is not None and not model.trap_pending and model.commits_behind(op):
                 taken = model.fork()
                 taken.take_deferred()
                 self.lines.insert(index, Line(taken, deque(line.expected)))
@@ -144,7 +145,7 @@ class Scoreboard:
         self.accept_cycles[id(instr)] = cycle
         self.by_tag[tag] = instr
         self.grouped = any(line.model.window is not None for line in self.lines)
-        self._branch()
+        self._branch(op)
         last = self.lines[-1].model
         sources = (last.regs[instr.src0], last.regs[instr.src1])
         outcomes = [self._issue(line.model, op, instr) for line in self.lines]
