@@ -30,12 +30,17 @@ module rdq_iss (
     rf_rdata0,
     rf_rdata1,
     rf_rdata2,
+    rf_rpar0,
+    rf_rpar1,
+    rf_rpar2,
     rf_wen0,
     rf_waddr0,
     rf_wdata0,
+    rf_wpar0,
     rf_wen1,
     rf_waddr1,
     rf_wdata1,
+    rf_wpar1,
     iss_valid_e1,
     iss_valid_e2,
     iss_valid_e3,
@@ -75,6 +80,8 @@ module rdq_iss (
     iss_host_e2,
     pak_data_e8,
     pak_flags_e8,
+    eng_chk_e6,
+    add_chk_e8,
     iss_flush,
     iss_div_cancel,
     iss_trap_enables,
@@ -89,13 +96,16 @@ module rdq_iss (
     iss_st_size,
     iss_st_commit,
     iss_st_data,
+    iss_st_par,
     rf_lq_full,
     rf_sq_full,
     rf_st_accept,
+    rf_st_error,
     ldq_wb_valid,
     ldq_wb_index,
     ldq_wb_data,
     ldq_wb_error,
+    ldq_wb_par,
     iss_obs_is_fire,
     iss_obs_is_tag,
     iss_obs_wb_fire,
@@ -145,12 +155,17 @@ module rdq_iss (
   input wire [RDQ_DATA_W-1:0] rf_rdata0;
   input wire [RDQ_DATA_W-1:0] rf_rdata1;
   input wire [RDQ_DATA_W-1:0] rf_rdata2;
+  input wire [RDQ_PAR_W-1:0] rf_rpar0;
+  input wire [RDQ_PAR_W-1:0] rf_rpar1;
+  input wire [RDQ_PAR_W-1:0] rf_rpar2;
   output wire rf_wen0;
   output wire [RDQ_REG_W-1:0] rf_waddr0;
   output wire [RDQ_DATA_W-1:0] rf_wdata0;
+  output wire [RDQ_PAR_W-1:0] rf_wpar0;
   output wire rf_wen1;
   output wire [RDQ_REG_W-1:0] rf_waddr1;
   output wire [RDQ_DATA_W-1:0] rf_wdata1;
+  output wire [RDQ_PAR_W-1:0] rf_wpar1;
 
   // Control line
   output wire iss_valid_e1;
@@ -197,6 +212,10 @@ module rdq_iss (
   input wire [RDQ_DATA_W-1:0] pak_data_e8;
   input wire [RDQ_FLAG_W-1:0] pak_flags_e8;
 
+  // Residue check results
+  input wire [RDQ_CHK_W-1:0] eng_chk_e6;
+  input wire add_chk_e8;
+
   // Engines
   output wire iss_flush;
   output wire iss_div_cancel;
@@ -214,15 +233,18 @@ module rdq_iss (
   output wire [RDQ_MSIZE_W-1:0] iss_st_size;
   output wire iss_st_commit;
   output wire [RDQ_DATA_W-1:0] iss_st_data;
+  output wire [RDQ_PAR_W-1:0] iss_st_par;
   input wire rf_lq_full;
   input wire rf_sq_full;
   input wire rf_st_accept;
+  input wire rf_st_error;
 
   // Registered load response
   input wire ldq_wb_valid;
   input wire [RDQ_CB_IDX_W-1:0] ldq_wb_index;
   input wire [RDQ_DATA_W-1:0] ldq_wb_data;
   input wire ldq_wb_error;
+  input wire [RDQ_PAR_W-1:0] ldq_wb_par;
 
   // Observation
   output wire iss_obs_is_fire;
@@ -239,7 +261,7 @@ module rdq_iss (
   // Declarations
   // --------------------------------------------------------------------------
   wire                              iss_fire_is;
-  wire                              iss_trap_take_cm;
+  wire                              iss_flush_cm;
   wire                              iss_commit_cm;
   wire                              iss_early_cm;
   wire                              iss_iq_hold;
@@ -312,6 +334,15 @@ module rdq_iss (
   wire [            RDQ_DATA_W-1:0] cb_read_data0;
   wire [            RDQ_DATA_W-1:0] cb_read_data1;
   wire [            RDQ_DATA_W-1:0] cb_read_data2;
+  wire [             RDQ_PAR_W-1:0] cb_read_par0;
+  wire [             RDQ_PAR_W-1:0] cb_read_par1;
+  wire [             RDQ_PAR_W-1:0] cb_read_par2;
+  wire [             RDQ_PAR_W-1:0] cb_head_par;
+  wire                              cb_head_error;
+  wire [            RDQ_PSRC_W-1:0] cb_head_psrc;
+  wire [             RDQ_CHK_W-1:0] cb_head_chk;
+  wire                              iss_check_is;
+  wire [             RDQ_PSRC_S2:0] iss_psrc_e2;
   wire [          RDQ_CB_DEPTH-1:0] cb_head_onehot;
   wire                              cb_head_ready;
   wire                              cb_head_trap;
@@ -333,7 +364,9 @@ module rdq_iss (
   wire [RDQ_LAT_PIPE*RDQ_OPC_W-1:0] ctl_opcode_all;
   wire [RDQ_LAT_PIPE*RDQ_FMT_W-1:0] ctl_format_all;
   wire [ RDQ_LAT_PIPE*RDQ_RM_W-1:0] ctl_rm_all;
+  wire [          RDQ_CB_IDX_W-1:0] ctl_index_e2;
   wire [          RDQ_CB_IDX_W-1:0] ctl_index_e8;
+  wire [             RDQ_CHK_W-1:0] ctl_chk_e8;
   wire                              ctl_arith_e8;
   wire                              ctl_pass_e8;
   wire                              ctl_div_e8;
@@ -381,7 +414,7 @@ module rdq_iss (
       .issue_tag   (issue_tag),
       .issue_host  (issue_host),
       .iq_pop      (iss_fire_is),
-      .iq_flush    (iss_trap_take_cm),
+      .iq_flush    (iss_flush_cm),
       .iq_hold     (iss_iq_hold),
       .iq_valid    (iq_valid),
       .iq_opcode   (iq_opcode),
@@ -443,6 +476,29 @@ module rdq_iss (
 
   assign cb_pipe_wb = iss_valid_e8 && !iss_div_early_e8;
 
+  // Parity of the E8 result, and its check mask
+  reg [RDQ_PAR_W-1:0] iss_par_e8;
+  integer word;
+
+  always @(*) begin
+    for (word = 0; word < RDQ_PAR_W; word = word + 1) begin
+      iss_par_e8[word] = ^iss_data_e8[word*RDQ_WORD_W+:RDQ_WORD_W];
+    end
+  end
+
+  wire [RDQ_CHK_W-1:0] iss_chk_e8 = ctl_chk_e8 |
+      ({{(RDQ_CHK_W - 1) {1'b0}}, add_chk_e8} << RDQ_CHK_ADD);
+
+  // --------------------------------------------------------------------------
+  // Deferred errors
+  // --------------------------------------------------------------------------
+  // An early-committed divide with a failed check, or a committed store
+  // that the register file dropped. Both are found after commit, so the
+  // trap is taken in this cycle behind the report already queued.
+  wire iss_div_error_e8 = iss_div_early_e8 && |iss_chk_e8;
+  wire iss_st_error = rf_st_accept && rf_st_error;
+  wire iss_defer_cm = iss_div_error_e8 || iss_st_error;
+
   // --------------------------------------------------------------------------
   // Operand select and issue decision
   // --------------------------------------------------------------------------
@@ -450,6 +506,8 @@ module rdq_iss (
       .clk                (clk),
       .rst_n              (rst_n),
       .iq_valid           (iq_valid),
+      .iq_opcode          (iq_opcode),
+      .iq_format          (iq_format),
       .iq_src0            (iq_src0),
       .iq_dst             (iq_dst),
       .iq_host            (iq_host),
@@ -469,6 +527,9 @@ module rdq_iss (
       .rf_rdata0          (rf_rdata0),
       .rf_rdata1          (rf_rdata1),
       .rf_rdata2          (rf_rdata2),
+      .rf_rpar0           (rf_rpar0),
+      .rf_rpar1           (rf_rpar1),
+      .rf_rpar2           (rf_rpar2),
       .sb_pending0        (sb_pending0),
       .sb_pending1        (sb_pending1),
       .sb_pending2        (sb_pending2),
@@ -484,13 +545,18 @@ module rdq_iss (
       .cb_read_data0      (cb_read_data0),
       .cb_read_data1      (cb_read_data1),
       .cb_read_data2      (cb_read_data2),
+      .cb_read_par0       (cb_read_par0),
+      .cb_read_par1       (cb_read_par1),
+      .cb_read_par2       (cb_read_par2),
       .cb_pipe_wb         (cb_pipe_wb),
       .ctl_index_e8       (ctl_index_e8),
       .iss_data_e8        (iss_data_e8),
+      .iss_par_e8         (iss_par_e8),
       .iss_div_early_e8   (iss_div_early_e8),
       .ldq_wb_valid       (ldq_wb_valid),
       .ldq_wb_index       (ldq_wb_index),
       .ldq_wb_data        (ldq_wb_data),
+      .ldq_wb_par         (ldq_wb_par),
       .cb_tail            (cb_tail),
       .cb_full            (cb_full),
       .cb_empty           (cb_empty),
@@ -502,7 +568,7 @@ module rdq_iss (
       .rf_lq_full         (rf_lq_full),
       .rf_sq_full         (rf_sq_full),
       .iss_trap_pending_q (iss_trap_pending_q),
-      .iss_trap_take_cm   (iss_trap_take_cm),
+      .iss_trap_take_cm   (iss_flush_cm),
       .iss_commit_cm      (iss_commit_cm),
       .cb_head_wrcr       (cb_head_wrcr),
       .iss_fire_is        (iss_fire_is),
@@ -517,7 +583,9 @@ module rdq_iss (
       .iss_src0_e1        (iss_src0_e1),
       .iss_src1_e1        (iss_src1_e1),
       .iss_src2_e1        (iss_src2_e1),
-      .iss_host_e1        (iss_host_e1)
+      .iss_host_e1        (iss_host_e1),
+      .iss_check_is       (iss_check_is),
+      .iss_psrc_e2        (iss_psrc_e2)
   );
 
   assign rf_raddr0 = iss_reg0_is;
@@ -536,10 +604,10 @@ module rdq_iss (
       .sb_clear      (rf_wen0),
       .sb_clear_reg  (cb_head_dst),
       .sb_clear_head (cb_head_onehot),
-      .sb_flush      (iss_trap_take_cm),
+      .sb_flush      (iss_flush_cm),
       .sb_convert    (iss_early_cm),
       .sb_div_done   (iss_div_early_e8),
-      .sb_restore    (iss_trap_take_cm && div_owns_dst && !iss_div_early_e8),
+      .sb_restore    (iss_flush_cm && div_owns_dst && !iss_div_early_e8),
       .sb_restore_reg(div_dst),
       .sb_query_reg0 (iss_reg0_is),
       .sb_query_reg1 (iq_src1),
@@ -561,7 +629,7 @@ module rdq_iss (
   rdq_iss_slot u_slot (
       .clk               (clk),
       .rst_n             (rst_n),
-      .slot_flush        (iss_trap_take_cm),
+      .slot_flush        (iss_flush_cm),
       .slot_keep_div     (div_early),
       .slot_reserve      (iss_fire_is && dec_engine),
       .slot_bmul         (dec_bmul),
@@ -595,7 +663,7 @@ module rdq_iss (
       .div_issue        (iss_fire_is && dec_div),
       .div_issue_index  (cb_tail),
       .div_issue_tag    (iq_tag),
-      .div_trap         (iss_trap_take_cm),
+      .div_trap         (iss_flush_cm),
       .div_ec_valid     (div_ec_valid),
       .div_ec_ok        (div_ec_ok),
       .div_early_commit (iss_early_cm),
@@ -615,13 +683,14 @@ module rdq_iss (
       .div_write        (div_write)
   );
 
-  assign iss_flush        = iss_trap_take_cm;
+  assign iss_flush        = iss_flush_cm;
   assign iss_trap_enables = cr_enables;
 
   // Register write port 1
   assign rf_wen1          = div_write;
   assign rf_waddr1        = div_dst;
   assign rf_wdata1        = iss_data_e8;
+  assign rf_wpar1         = iss_par_e8 ^ {RDQ_PAR_W{iss_div_error_e8}};
 
   // --------------------------------------------------------------------------
   // Control line
@@ -629,7 +698,7 @@ module rdq_iss (
   rdq_iss_ctl u_ctl (
       .clk              (clk),
       .rst_n            (rst_n),
-      .ctl_flush        (iss_trap_take_cm),
+      .ctl_flush        (iss_flush_cm),
       .ctl_keep_div     (div_early),
       .ctl_issue        (iss_fire_is && !dec_trap_ill && !dec_load),
       .ctl_engine       (dec_engine),
@@ -650,11 +719,14 @@ module rdq_iss (
       .ctl_src1_e1      (iss_src1_e1),
       .ctl_host_e1      (iss_host_e1),
       .ctl_host_e2      (iss_host_e2),
+      .ctl_chk_e6       (eng_chk_e6),
       .ctl_valid_all    (ctl_valid_all),
       .ctl_opcode_all   (ctl_opcode_all),
       .ctl_format_all   (ctl_format_all),
       .ctl_rm_all       (ctl_rm_all),
+      .ctl_index_e2     (ctl_index_e2),
       .ctl_index_e8     (ctl_index_e8),
+      .ctl_chk_e8       (ctl_chk_e8),
       .ctl_arith_e8     (ctl_arith_e8),
       .ctl_pass_e8      (ctl_pass_e8),
       .ctl_div_e8       (ctl_div_e8),
@@ -701,7 +773,7 @@ module rdq_iss (
   rdq_iss_cb u_cb (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .cb_flush            (iss_trap_take_cm),
+      .cb_flush            (iss_flush_cm),
       .cb_alloc            (iss_fire_is),
       .cb_alloc_tag        (iq_tag),
       .cb_alloc_dst        (iq_dst),
@@ -712,6 +784,7 @@ module rdq_iss (
       .cb_alloc_wrcr       (dec_wrcr),
       .cb_alloc_div        (dec_div),
       .cb_alloc_store      (dec_store),
+      .cb_alloc_checked    (iss_check_is),
       .cb_tail             (cb_tail),
       .cb_full             (cb_full),
       .cb_empty            (cb_empty),
@@ -719,6 +792,8 @@ module rdq_iss (
       .cb_pipe_index       (ctl_index_e8),
       .cb_pipe_data        (iss_data_e8),
       .cb_pipe_flags       (iss_flags_e8),
+      .cb_pipe_par         (iss_par_e8),
+      .cb_pipe_chk         (iss_chk_e8),
       .cb_pipe_tag         (cb_pipe_tag),
       .cb_early_mark       (div_mark),
       .cb_early_index      (div_index),
@@ -727,7 +802,11 @@ module rdq_iss (
       .ldq_wb_index        (ldq_wb_index),
       .ldq_wb_data         (ldq_wb_data),
       .ldq_wb_error        (ldq_wb_error),
+      .ldq_wb_par          (ldq_wb_par),
       .cb_load_tag         (cb_load_tag),
+      .cb_e1_write         (iss_valid_e2),
+      .cb_e1_index         (ctl_index_e2),
+      .cb_e1_psrc          (iss_psrc_e2),
       .cb_read_index0      (sb_producer0),
       .cb_read_index1      (sb_producer1),
       .cb_read_index2      (sb_producer2),
@@ -737,6 +816,9 @@ module rdq_iss (
       .cb_read_data0       (cb_read_data0),
       .cb_read_data1       (cb_read_data1),
       .cb_read_data2       (cb_read_data2),
+      .cb_read_par0        (cb_read_par0),
+      .cb_read_par1        (cb_read_par1),
+      .cb_read_par2        (cb_read_par2),
       .cb_commit           (iss_commit_cm),
       .cb_trap_enables     (cr_enables),
       .cb_rdcr_hold        (div_early),
@@ -755,7 +837,11 @@ module rdq_iss (
       .cb_head_store       (cb_head_store),
       .cb_head_early       (cb_head_early),
       .cb_head_data        (cb_head_data),
-      .cb_head_flags       (cb_head_flags)
+      .cb_head_flags       (cb_head_flags),
+      .cb_head_par         (cb_head_par),
+      .cb_head_error       (cb_head_error),
+      .cb_head_psrc        (cb_head_psrc),
+      .cb_head_chk         (cb_head_chk)
   );
 
   // --------------------------------------------------------------------------
@@ -777,6 +863,10 @@ module rdq_iss (
       .cb_head_early      (cb_head_early),
       .cb_head_data       (cb_head_data),
       .cb_head_flags      (cb_head_flags),
+      .cb_head_error      (cb_head_error),
+      .cb_head_psrc       (cb_head_psrc),
+      .cb_head_chk        (cb_head_chk),
+      .iss_defer_cm       (iss_defer_cm),
       .rq_full            (rq_full),
       .cr_value           (cr_value),
       .cr_enables         (cr_enables),
@@ -785,7 +875,7 @@ module rdq_iss (
       .iss_early_cm       (iss_early_cm),
       .iss_retire_cm      (iss_retire_cm),
       .iss_trap_cm        (iss_trap_cm),
-      .iss_trap_take_cm   (iss_trap_take_cm),
+      .iss_flush_cm       (iss_flush_cm),
       .iss_trap_pending_q (iss_trap_pending_q),
       .iss_iq_hold        (iss_iq_hold),
       .iss_cause_cm       (iss_cause_cm),
@@ -799,18 +889,22 @@ module rdq_iss (
       .rf_wdata0          (rf_wdata0)
   );
 
+  assign rf_wpar0   = cb_head_par;
+  assign iss_st_par = cb_head_par;
+
   // --------------------------------------------------------------------------
   // Control register
   // --------------------------------------------------------------------------
   // A finishing early-committed divide and a commit can both add flags in
-  // one cycle.
+  // one cycle. A divide with a failed check adds none.
+  wire iss_div_flags_e8 = iss_div_early_e8 && !iss_div_error_e8;
   wire [RDQ_FLAG_W-1:0] iss_sticky_flags = (cb_head_flags & {RDQ_FLAG_W{iss_retire_cm}}) |
-      (iss_flags_e8 & {RDQ_FLAG_W{iss_div_early_e8}});
+      (iss_flags_e8 & {RDQ_FLAG_W{iss_div_flags_e8}});
 
   rdq_iss_cr u_cr (
       .clk            (clk),
       .rst_n          (rst_n),
-      .cr_sticky      (iss_retire_cm || iss_div_early_e8),
+      .cr_sticky      (iss_retire_cm || iss_div_flags_e8),
       .cr_sticky_flags(iss_sticky_flags),
       .cr_write       (iss_retire_cm && cb_head_wrcr),
       .cr_write_value (cb_head_data[RDQ_HOST_W-1:0]),
@@ -837,7 +931,9 @@ module rdq_iss (
       .rq_fill        (iss_div_early_e8),
       .rq_fill_index  (div_report),
       .rq_fill_flags  (iss_flags_e8),
+      .rq_fill_chk    (iss_chk_e8),
       .rq_store_fill  (rf_st_accept),
+      .rq_store_error (rf_st_error),
       .rq_full        (rq_full),
       .retire_valid   (retire_valid),
       .retire_ready   (retire_ready),
@@ -853,11 +949,11 @@ module rdq_iss (
   // --------------------------------------------------------------------------
   assign iss_obs_is_fire = iss_fire_is;
   assign iss_obs_is_tag = iq_tag;
-  assign iss_obs_wb_fire = iss_valid_e8 && !ctl_div_e8 && !iss_trap_take_cm;
+  assign iss_obs_wb_fire = iss_valid_e8 && !ctl_div_e8 && !iss_flush_cm;
   assign iss_obs_wb_tag = cb_pipe_tag;
-  assign iss_obs_dwb_fire = iss_div_e8 && (div_early || !iss_trap_take_cm);
+  assign iss_obs_dwb_fire = iss_div_e8 && (div_early || !iss_flush_cm);
   assign iss_obs_dwb_tag = div_tag;
-  assign iss_obs_lwb_fire = ldq_wb_valid && !iss_trap_take_cm;
+  assign iss_obs_lwb_fire = ldq_wb_valid && !iss_flush_cm;
   assign iss_obs_lwb_tag = cb_load_tag;
   assign iss_obs_stall_struct = iss_stall_struct_is;
 

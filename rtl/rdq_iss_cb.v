@@ -16,6 +16,7 @@ module rdq_iss_cb (
     cb_alloc_wrcr,
     cb_alloc_div,
     cb_alloc_store,
+    cb_alloc_checked,
     cb_tail,
     cb_full,
     cb_empty,
@@ -23,6 +24,8 @@ module rdq_iss_cb (
     cb_pipe_index,
     cb_pipe_data,
     cb_pipe_flags,
+    cb_pipe_par,
+    cb_pipe_chk,
     cb_pipe_tag,
     cb_early_mark,
     cb_early_index,
@@ -31,7 +34,11 @@ module rdq_iss_cb (
     ldq_wb_index,
     ldq_wb_data,
     ldq_wb_error,
+    ldq_wb_par,
     cb_load_tag,
+    cb_e1_write,
+    cb_e1_index,
+    cb_e1_psrc,
     cb_read_index0,
     cb_read_index1,
     cb_read_index2,
@@ -41,6 +48,9 @@ module rdq_iss_cb (
     cb_read_data0,
     cb_read_data1,
     cb_read_data2,
+    cb_read_par0,
+    cb_read_par1,
+    cb_read_par2,
     cb_commit,
     cb_trap_enables,
     cb_rdcr_hold,
@@ -59,7 +69,11 @@ module rdq_iss_cb (
     cb_head_store,
     cb_head_early,
     cb_head_data,
-    cb_head_flags
+    cb_head_flags,
+    cb_head_par,
+    cb_head_error,
+    cb_head_psrc,
+    cb_head_chk
 );
 
   `include "rdq_defs.vh"
@@ -81,6 +95,7 @@ module rdq_iss_cb (
   input wire cb_alloc_wrcr;
   input wire cb_alloc_div;
   input wire cb_alloc_store;
+  input wire cb_alloc_checked;
   output wire [RDQ_CB_IDX_W-1:0] cb_tail;
   output wire cb_full;
   output wire cb_empty;
@@ -90,6 +105,8 @@ module rdq_iss_cb (
   input wire [RDQ_CB_IDX_W-1:0] cb_pipe_index;
   input wire [RDQ_DATA_W-1:0] cb_pipe_data;
   input wire [RDQ_FLAG_W-1:0] cb_pipe_flags;
+  input wire [RDQ_PAR_W-1:0] cb_pipe_par;
+  input wire [RDQ_CHK_W-1:0] cb_pipe_chk;
   output wire [RDQ_TAG_W-1:0] cb_pipe_tag;
 
   // Early-commit decision of the divide in flight, and its E8 result
@@ -102,7 +119,13 @@ module rdq_iss_cb (
   input wire [RDQ_CB_IDX_W-1:0] ldq_wb_index;
   input wire [RDQ_DATA_W-1:0] ldq_wb_data;
   input wire ldq_wb_error;
+  input wire [RDQ_PAR_W-1:0] ldq_wb_par;
   output wire [RDQ_TAG_W-1:0] cb_load_tag;
+
+  // Operand parity result of E1, written in E2
+  input wire cb_e1_write;
+  input wire [RDQ_CB_IDX_W-1:0] cb_e1_index;
+  input wire [RDQ_PSRC_S2:RDQ_PSRC_S0] cb_e1_psrc;
 
   // Operand reads at issue
   input wire [RDQ_CB_IDX_W-1:0] cb_read_index0;
@@ -114,6 +137,9 @@ module rdq_iss_cb (
   output wire [RDQ_DATA_W-1:0] cb_read_data0;
   output wire [RDQ_DATA_W-1:0] cb_read_data1;
   output wire [RDQ_DATA_W-1:0] cb_read_data2;
+  output wire [RDQ_PAR_W-1:0] cb_read_par0;
+  output wire [RDQ_PAR_W-1:0] cb_read_par1;
+  output wire [RDQ_PAR_W-1:0] cb_read_par2;
 
   // Head entry and commit
   input wire cb_commit;
@@ -135,6 +161,10 @@ module rdq_iss_cb (
   output wire cb_head_early;
   output wire [RDQ_DATA_W-1:0] cb_head_data;
   output wire [RDQ_FLAG_W-1:0] cb_head_flags;
+  output wire [RDQ_PAR_W-1:0] cb_head_par;
+  output wire cb_head_error;
+  output wire [RDQ_PSRC_W-1:0] cb_head_psrc;
+  output wire [RDQ_CHK_W-1:0] cb_head_chk;
 
   // --------------------------------------------------------------------------
   // Pointers
@@ -197,31 +227,42 @@ module rdq_iss_cb (
   wire [           RDQ_CB_DEPTH-1:0] cb_div_all;
   wire [           RDQ_CB_DEPTH-1:0] cb_store_all;
   wire [           RDQ_CB_DEPTH-1:0] cb_early_all;
+  wire [ RDQ_CB_DEPTH*RDQ_PAR_W-1:0] cb_par_all;
+  wire [RDQ_CB_DEPTH*RDQ_PSRC_W-1:0] cb_psrc_all;
+  wire [ RDQ_CB_DEPTH*RDQ_CHK_W-1:0] cb_chk_all;
+  wire [           RDQ_CB_DEPTH-1:0] cb_error_all;
+  wire [           RDQ_CB_DEPTH-1:0] cb_par_trap_all;
+  wire [           RDQ_CB_DEPTH-1:0] cb_e1_all;
 
   genvar entry;
   generate
     for (entry = 0; entry < RDQ_CB_DEPTH; entry = entry + 1) begin : gen_entry
-      reg                   valid_q;
-      reg                   done_q;
-      reg                   write_reg_q;
-      reg                   host_result_q;
-      reg                   ill_q;
-      reg                   load_error_q;
-      reg                   rdcr_q;
-      reg                   wrcr_q;
-      reg                   div_q;
-      reg                   store_q;
-      reg                   early_q;
-      reg  [ RDQ_TAG_W-1:0] tag_q;
-      reg  [ RDQ_REG_W-1:0] dst_q;
-      reg  [RDQ_DATA_W-1:0] data_q;
-      reg  [RDQ_FLAG_W-1:0] flags_q;
+      reg valid_q;
+      reg done_q;
+      reg write_reg_q;
+      reg host_result_q;
+      reg ill_q;
+      reg load_error_q;
+      reg rdcr_q;
+      reg wrcr_q;
+      reg div_q;
+      reg store_q;
+      reg early_q;
+      reg [RDQ_TAG_W-1:0] tag_q;
+      reg [RDQ_REG_W-1:0] dst_q;
+      reg [RDQ_DATA_W-1:0] data_q;
+      reg [RDQ_FLAG_W-1:0] flags_q;
+      reg [RDQ_PAR_W-1:0] par_q;
+      reg [RDQ_PSRC_S2:RDQ_PSRC_S0] par_mask_q;
+      reg [RDQ_CHK_W-1:0] chk_mask_q;
+      reg e1_q;
 
-      wire                  alloc_hit = cb_alloc && (cb_tail_q == entry);
-      wire                  commit_hit = cb_commit && cb_head_onehot_q[entry];
-      wire                  pipe_hit = cb_pipe_wb && (cb_pipe_index == entry) && valid_q;
-      wire                  early_hit = cb_early_mark && (cb_early_index == entry) && valid_q;
-      wire                  load_hit = ldq_wb_valid && (ldq_wb_index == entry) && valid_q;
+      wire alloc_hit = cb_alloc && (cb_tail_q == entry);
+      wire commit_hit = cb_commit && cb_head_onehot_q[entry];
+      wire pipe_hit = cb_pipe_wb && (cb_pipe_index == entry) && valid_q;
+      wire early_hit = cb_early_mark && (cb_early_index == entry) && valid_q;
+      wire load_hit = ldq_wb_valid && (ldq_wb_index == entry) && valid_q;
+      wire e1_hit = cb_e1_write && (cb_e1_index == entry) && valid_q;
 
       // Valid and done
       always @(posedge clk or negedge rst_n) begin
@@ -294,12 +335,44 @@ module rdq_iss_cb (
       always @(posedge clk) begin
         if (pipe_hit) begin
           data_q  <= cb_pipe_data;
+          par_q   <= cb_pipe_par;
           flags_q <= cb_pipe_flags;
         end else if (load_hit) begin
           data_q  <= ldq_wb_data;
+          par_q   <= ldq_wb_par;
           flags_q <= {RDQ_FLAG_W{1'b0}};
         end
       end
+
+      // Error masks, and whether the E1 parity result has arrived
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          par_mask_q <= {(RDQ_PSRC_S2 - RDQ_PSRC_S0 + 1) {1'b0}};
+          chk_mask_q <= {RDQ_CHK_W{1'b0}};
+          e1_q       <= 1'b0;
+        end else if (alloc_hit) begin
+          par_mask_q <= {(RDQ_PSRC_S2 - RDQ_PSRC_S0 + 1) {1'b0}};
+          chk_mask_q <= {RDQ_CHK_W{1'b0}};
+          e1_q       <= !cb_alloc_checked;
+        end else begin
+          if (e1_hit) begin
+            par_mask_q <= cb_e1_psrc;
+            e1_q       <= 1'b1;
+          end
+          if (pipe_hit) begin
+            chk_mask_q <= cb_pipe_chk;
+          end else if (load_hit) begin
+            chk_mask_q <= {RDQ_CHK_W{1'b0}};
+          end
+        end
+      end
+
+      // The words that leave in retire_host are checked against their
+      // parity at the head.
+      wire entry_fail = done_q && host_result_q &&
+          ((^data_q[RDQ_WORD_W-1:0] != par_q[0]) ||
+           (^data_q[2*RDQ_WORD_W-1:RDQ_WORD_W] != par_q[1]));
+      wire [RDQ_PSRC_W-1:0] psrc = {entry_fail, par_mask_q};
 
       assign cb_valid[entry]                            = valid_q;
       assign cb_done[entry]                             = done_q;
@@ -316,6 +389,12 @@ module rdq_iss_cb (
       assign cb_dst_all[entry*RDQ_REG_W+:RDQ_REG_W]     = dst_q;
       assign cb_data_all[entry*RDQ_DATA_W+:RDQ_DATA_W]  = data_q;
       assign cb_flags_all[entry*RDQ_FLAG_W+:RDQ_FLAG_W] = flags_q;
+      assign cb_par_all[entry*RDQ_PAR_W+:RDQ_PAR_W]     = par_q;
+      assign cb_psrc_all[entry*RDQ_PSRC_W+:RDQ_PSRC_W]  = psrc;
+      assign cb_chk_all[entry*RDQ_CHK_W+:RDQ_CHK_W]     = chk_mask_q;
+      assign cb_error_all[entry]                        = |psrc || |chk_mask_q;
+      assign cb_par_trap_all[entry]                     = valid_q && |par_mask_q;
+      assign cb_e1_all[entry]                           = e1_q;
     end
   endgenerate
 
@@ -326,14 +405,18 @@ module rdq_iss_cb (
   // divide cleared for early commit is ready before it is done, except in
   // the cycle its result leaves E8, when it commits normally one cycle later.
   wire [RDQ_CB_DEPTH-1:0] cb_done_all = cb_valid & cb_done & ~(cb_rdcr_all & {RDQ_CB_DEPTH{cb_rdcr_hold}});
+  // An early commit also waits for the operand parity result of E1, and an
+  // operand parity error traps without waiting for the result.
   wire [RDQ_CB_DEPTH-1:0] cb_undone_early_all = cb_valid & cb_div_all & cb_early_all & ~cb_done &
-      {RDQ_CB_DEPTH{!cb_div_arriving}};
-  wire [RDQ_CB_DEPTH-1:0] cb_ready_all = cb_done_all | cb_undone_early_all;
+      cb_e1_all & ~cb_par_trap_all & {RDQ_CB_DEPTH{!cb_div_arriving}};
+  wire [RDQ_CB_DEPTH-1:0] cb_trap_ready_all = cb_done_all | cb_par_trap_all;
+  wire [RDQ_CB_DEPTH-1:0] cb_ready_all = cb_trap_ready_all | cb_undone_early_all;
   wire [RDQ_CB_DEPTH-1:0] cb_trap_all;
 
   generate
     for (entry = 0; entry < RDQ_CB_DEPTH; entry = entry + 1) begin : gen_trap
-      assign cb_trap_all[entry] = cb_ill_all[entry] || cb_load_error_all[entry] ||
+      assign cb_trap_all[entry] = cb_error_all[entry] || cb_ill_all[entry] ||
+          cb_load_error_all[entry] ||
           (cb_done[entry] && (|(cb_flags_all[entry*RDQ_FLAG_W+:RDQ_FLAG_W] & cb_trap_enables)));
     end
   endgenerate
@@ -347,6 +430,9 @@ module rdq_iss_cb (
   assign cb_read_data0 = cb_data_all[cb_read_index0*RDQ_DATA_W+:RDQ_DATA_W];
   assign cb_read_data1 = cb_data_all[cb_read_index1*RDQ_DATA_W+:RDQ_DATA_W];
   assign cb_read_data2 = cb_data_all[cb_read_index2*RDQ_DATA_W+:RDQ_DATA_W];
+  assign cb_read_par0 = cb_par_all[cb_read_index0*RDQ_PAR_W+:RDQ_PAR_W];
+  assign cb_read_par1 = cb_par_all[cb_read_index1*RDQ_PAR_W+:RDQ_PAR_W];
+  assign cb_read_par2 = cb_par_all[cb_read_index2*RDQ_PAR_W+:RDQ_PAR_W];
 
   // --------------------------------------------------------------------------
   // Head
@@ -354,9 +440,10 @@ module rdq_iss_cb (
   // Commit decision and register write, one-hot select
   assign cb_head_ready = |(cb_head_onehot_q & cb_ready_all);
   assign cb_head_trap = |(cb_head_onehot_q & cb_trap_all);
-  assign cb_head_ready_trap = |(cb_head_onehot_q & cb_done_all & cb_trap_all);
+  assign cb_head_ready_trap = |(cb_head_onehot_q & cb_trap_ready_all & cb_trap_all);
   assign cb_head_ready_write = |(cb_head_onehot_q & cb_done_all & ~cb_trap_all & cb_write_reg_all);
   assign cb_head_early = |(cb_head_onehot_q & cb_undone_early_all);
+  assign cb_head_error = |(cb_head_onehot_q & cb_error_all);
 
   genvar dst_bit;
   generate
@@ -381,6 +468,9 @@ module rdq_iss_cb (
   assign cb_head_store       = cb_store_all[cb_head_q];
   assign cb_head_data        = cb_data_all[cb_head_q*RDQ_DATA_W+:RDQ_DATA_W];
   assign cb_head_flags       = cb_flags_all[cb_head_q*RDQ_FLAG_W+:RDQ_FLAG_W];
+  assign cb_head_par         = cb_par_all[cb_head_q*RDQ_PAR_W+:RDQ_PAR_W];
+  assign cb_head_psrc        = cb_psrc_all[cb_head_q*RDQ_PSRC_W+:RDQ_PSRC_W];
+  assign cb_head_chk         = cb_chk_all[cb_head_q*RDQ_CHK_W+:RDQ_CHK_W];
 
   // Tag of the pipeline write, for the observation nets
   assign cb_pipe_tag         = cb_tag_all[cb_pipe_index*RDQ_TAG_W+:RDQ_TAG_W];

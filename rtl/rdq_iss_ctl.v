@@ -26,11 +26,14 @@ module rdq_iss_ctl (
     ctl_src1_e1,
     ctl_host_e1,
     ctl_host_e2,
+    ctl_chk_e6,
     ctl_valid_all,
     ctl_opcode_all,
     ctl_format_all,
     ctl_rm_all,
+    ctl_index_e2,
     ctl_index_e8,
+    ctl_chk_e8,
     ctl_arith_e8,
     ctl_pass_e8,
     ctl_div_e8,
@@ -47,6 +50,12 @@ module rdq_iss_ctl (
   localparam integer CTL_E2 = 1;
   localparam integer CTL_E3 = 2;
   localparam integer CTL_E4 = 3;
+  localparam integer CTL_E6 = 5;
+
+  // Checks that the engines report in E6
+  localparam [RDQ_CHK_W-1:0] CTL_CHK_ENGINES = (9'd1 << RDQ_CHK_BMUL) | (9'd1 << RDQ_CHK_BFMA) |
+      (9'd1 << RDQ_CHK_BCVT) | (9'd1 << RDQ_CHK_DMUL) | (9'd1 << RDQ_CHK_DFMA) |
+      (9'd1 << RDQ_CHK_DDIV) | (9'd1 << RDQ_CHK_BDIV);
 
   input wire clk;
   input wire rst_n;
@@ -78,14 +87,19 @@ module rdq_iss_ctl (
   input wire [RDQ_HOST_W-1:0] ctl_host_e1;
   output reg [RDQ_HOST_W-1:0] ctl_host_e2;
 
+  // Residue check results of the engines
+  input wire [RDQ_CHK_W-1:0] ctl_chk_e6;
+
   // Stage N in bit or field N-1
   output wire [CTL_STAGES-1:0] ctl_valid_all;
   output wire [CTL_STAGES*RDQ_OPC_W-1:0] ctl_opcode_all;
   output wire [CTL_STAGES*RDQ_FMT_W-1:0] ctl_format_all;
   output wire [CTL_STAGES*RDQ_RM_W-1:0] ctl_rm_all;
 
-  // E8
+  // E2 and E8
+  output wire [RDQ_CB_IDX_W-1:0] ctl_index_e2;
   output wire [RDQ_CB_IDX_W-1:0] ctl_index_e8;
+  output wire [RDQ_CHK_W-1:0] ctl_chk_e8;
   output wire ctl_arith_e8;
   output wire ctl_pass_e8;
   output wire ctl_div_e8;
@@ -180,10 +194,27 @@ module rdq_iss_ctl (
   assign ctl_opcode_all = ctl_opcode_q;
   assign ctl_format_all = ctl_format_q;
   assign ctl_rm_all     = ctl_rm_q;
+  assign ctl_index_e2   = ctl_index_q[CTL_E2*RDQ_CB_IDX_W+:RDQ_CB_IDX_W];
   assign ctl_index_e8   = ctl_index_q[(CTL_STAGES-1)*RDQ_CB_IDX_W+:RDQ_CB_IDX_W];
   assign ctl_arith_e8   = ctl_arith_q[CTL_STAGES-1];
   assign ctl_pass_e8    = ctl_pass_q[CTL_STAGES-1];
   assign ctl_div_e8     = ctl_div_q[CTL_STAGES-1];
+
+  // Check results, E6 to E8
+  reg [RDQ_CHK_W-1:0] ctl_chk_e7_q;
+  reg [RDQ_CHK_W-1:0] ctl_chk_e8_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctl_chk_e7_q <= {RDQ_CHK_W{1'b0}};
+      ctl_chk_e8_q <= {RDQ_CHK_W{1'b0}};
+    end else begin
+      ctl_chk_e7_q <= ctl_chk_e6 & CTL_CHK_ENGINES & {RDQ_CHK_W{ctl_valid_q[CTL_E6]}};
+      ctl_chk_e8_q <= ctl_chk_e7_q;
+    end
+  end
+
+  assign ctl_chk_e8 = ctl_chk_e8_q;
 
   // Host data for the engines
   always @(posedge clk) begin

@@ -6,6 +6,8 @@ module rdq_iss_is (
     clk,
     rst_n,
     iq_valid,
+    iq_opcode,
+    iq_format,
     iq_src0,
     iq_dst,
     iq_host,
@@ -25,6 +27,9 @@ module rdq_iss_is (
     rf_rdata0,
     rf_rdata1,
     rf_rdata2,
+    rf_rpar0,
+    rf_rpar1,
+    rf_rpar2,
     sb_pending0,
     sb_pending1,
     sb_pending2,
@@ -40,13 +45,18 @@ module rdq_iss_is (
     cb_read_data0,
     cb_read_data1,
     cb_read_data2,
+    cb_read_par0,
+    cb_read_par1,
+    cb_read_par2,
     cb_pipe_wb,
     ctl_index_e8,
     iss_data_e8,
+    iss_par_e8,
     iss_div_early_e8,
     ldq_wb_valid,
     ldq_wb_index,
     ldq_wb_data,
+    ldq_wb_par,
     cb_tail,
     cb_full,
     cb_empty,
@@ -73,7 +83,9 @@ module rdq_iss_is (
     iss_src0_e1,
     iss_src1_e1,
     iss_src2_e1,
-    iss_host_e1
+    iss_host_e1,
+    iss_check_is,
+    iss_psrc_e2
 );
 
   `include "rdq_defs.vh"
@@ -83,6 +95,8 @@ module rdq_iss_is (
 
   // Operation in IS
   input wire iq_valid;
+  input wire [RDQ_OPC_W-1:0] iq_opcode;
+  input wire [RDQ_FMT_W-1:0] iq_format;
   input wire [RDQ_REG_W-1:0] iq_src0;
   input wire [RDQ_REG_W-1:0] iq_dst;
   input wire [RDQ_HOST_W-1:0] iq_host;
@@ -104,6 +118,9 @@ module rdq_iss_is (
   input wire [RDQ_DATA_W-1:0] rf_rdata0;
   input wire [RDQ_DATA_W-1:0] rf_rdata1;
   input wire [RDQ_DATA_W-1:0] rf_rdata2;
+  input wire [RDQ_PAR_W-1:0] rf_rpar0;
+  input wire [RDQ_PAR_W-1:0] rf_rpar1;
+  input wire [RDQ_PAR_W-1:0] rf_rpar2;
   input wire sb_pending0;
   input wire sb_pending1;
   input wire sb_pending2;
@@ -119,15 +136,20 @@ module rdq_iss_is (
   input wire [RDQ_DATA_W-1:0] cb_read_data0;
   input wire [RDQ_DATA_W-1:0] cb_read_data1;
   input wire [RDQ_DATA_W-1:0] cb_read_data2;
+  input wire [RDQ_PAR_W-1:0] cb_read_par0;
+  input wire [RDQ_PAR_W-1:0] cb_read_par1;
+  input wire [RDQ_PAR_W-1:0] cb_read_par2;
 
   // Results forwarded in this cycle
   input wire cb_pipe_wb;
   input wire [RDQ_CB_IDX_W-1:0] ctl_index_e8;
   input wire [RDQ_DATA_W-1:0] iss_data_e8;
+  input wire [RDQ_PAR_W-1:0] iss_par_e8;
   input wire iss_div_early_e8;
   input wire ldq_wb_valid;
   input wire [RDQ_CB_IDX_W-1:0] ldq_wb_index;
   input wire [RDQ_DATA_W-1:0] ldq_wb_data;
+  input wire [RDQ_PAR_W-1:0] ldq_wb_par;
 
   // Structural state
   input wire [RDQ_CB_IDX_W-1:0] cb_tail;
@@ -163,6 +185,10 @@ module rdq_iss_is (
   output reg [RDQ_DATA_W-1:0] iss_src1_e1;
   output reg [RDQ_DATA_W-1:0] iss_src2_e1;
   output reg [RDQ_HOST_W-1:0] iss_host_e1;
+
+  // Operand parity check
+  output wire iss_check_is;
+  output wire [RDQ_PSRC_S2:RDQ_PSRC_S0] iss_psrc_e2;
 
   // --------------------------------------------------------------------------
   // Operand select
@@ -212,42 +238,94 @@ module rdq_iss_is (
   reg [RDQ_DATA_W-1:0] iss_data0_is;
   reg [RDQ_DATA_W-1:0] iss_data1_is;
   reg [RDQ_DATA_W-1:0] iss_data2_is;
+  reg [ RDQ_PAR_W-1:0] iss_par0_is;
+  reg [ RDQ_PAR_W-1:0] iss_par1_is;
+  reg [ RDQ_PAR_W-1:0] iss_par2_is;
 
   always @(*) begin
     if (!sb_pending0) begin
       iss_data0_is = rf_rdata0;
+      iss_par0_is  = rf_rpar0;
     end else if (iss_done0_is) begin
       iss_data0_is = cb_read_data0;
+      iss_par0_is  = cb_read_par0;
     end else if (iss_pipe_hit0_is || iss_div_hit0_is) begin
       iss_data0_is = iss_data_e8;
+      iss_par0_is  = iss_par_e8;
     end else begin
       iss_data0_is = ldq_wb_data;
+      iss_par0_is  = ldq_wb_par;
     end
   end
 
   always @(*) begin
     if (!sb_pending1) begin
       iss_data1_is = rf_rdata1;
+      iss_par1_is  = rf_rpar1;
     end else if (iss_done1_is) begin
       iss_data1_is = cb_read_data1;
+      iss_par1_is  = cb_read_par1;
     end else if (iss_pipe_hit1_is || iss_div_hit1_is) begin
       iss_data1_is = iss_data_e8;
+      iss_par1_is  = iss_par_e8;
     end else begin
       iss_data1_is = ldq_wb_data;
+      iss_par1_is  = ldq_wb_par;
     end
   end
 
   always @(*) begin
     if (!sb_pending2) begin
       iss_data2_is = rf_rdata2;
+      iss_par2_is  = rf_rpar2;
     end else if (iss_done2_is) begin
       iss_data2_is = cb_read_data2;
+      iss_par2_is  = cb_read_par2;
     end else if (iss_pipe_hit2_is || iss_div_hit2_is) begin
       iss_data2_is = iss_data_e8;
+      iss_par2_is  = iss_par_e8;
     end else begin
       iss_data2_is = ldq_wb_data;
+      iss_par2_is  = ldq_wb_par;
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Words checked in E1
+  // --------------------------------------------------------------------------
+  // The format field names the source format, also for the conversions. The
+  // half moves keep one half of their destination, read as source 0, and
+  // the host operands are not register values.
+  localparam [RDQ_PAR_W-1:0] ISS_WORDS_LOW = 4'b0011;
+  localparam [RDQ_PAR_W-1:0] ISS_WORDS_HIGH = 4'b1100;
+
+  reg [RDQ_PAR_W-1:0] iss_format_words_is;
+  reg [RDQ_PAR_W-1:0] iss_words0_is;
+
+  always @(*) begin
+    case (iq_format)
+      RDQ_FMT_D32: iss_format_words_is = 4'b0001;
+      RDQ_FMT_D64, RDQ_FMT_B64: iss_format_words_is = ISS_WORDS_LOW;
+      default: iss_format_words_is = 4'b1111;
+    endcase
+  end
+
+  always @(*) begin
+    if (!iss_use0_is) begin
+      iss_words0_is = {RDQ_PAR_W{1'b0}};
+    end else begin
+      case (iq_opcode)
+        RDQ_OP_MVHL, RDQ_OP_MVRH: iss_words0_is = ISS_WORDS_HIGH;
+        RDQ_OP_MVHH, RDQ_OP_MVRL: iss_words0_is = ISS_WORDS_LOW;
+        default: iss_words0_is = iss_format_words_is;
+      endcase
+    end
+  end
+
+  wire [RDQ_PAR_W-1:0] iss_words1_is = iss_format_words_is & {RDQ_PAR_W{dec_use_src1}};
+  wire [RDQ_PAR_W-1:0] iss_words2_is = iss_format_words_is & {RDQ_PAR_W{dec_use_src2}};
+
+  assign iss_check_is = dec_use_src0 || dec_use_src1 || dec_use_src2 || dec_dst_as_src0;
 
   // --------------------------------------------------------------------------
   // Issue decision
@@ -280,14 +358,52 @@ module rdq_iss_is (
   assign iss_st_size = dec_msize;
 
   // E1 input flops
+  reg [RDQ_PAR_W-1:0] iss_par0_e1;
+  reg [RDQ_PAR_W-1:0] iss_par1_e1;
+  reg [RDQ_PAR_W-1:0] iss_par2_e1;
+  reg [RDQ_PAR_W-1:0] iss_words0_e1;
+  reg [RDQ_PAR_W-1:0] iss_words1_e1;
+  reg [RDQ_PAR_W-1:0] iss_words2_e1;
+
   always @(posedge clk) begin
     if (iss_fire_is) begin
-      iss_src0_e1 <= iss_data0_is;
-      iss_src1_e1 <= iss_data1_is;
-      iss_src2_e1 <= iss_data2_is;
-      iss_host_e1 <= iq_host;
+      iss_src0_e1   <= iss_data0_is;
+      iss_src1_e1   <= iss_data1_is;
+      iss_src2_e1   <= iss_data2_is;
+      iss_host_e1   <= iq_host;
+      iss_par0_e1   <= iss_par0_is;
+      iss_par1_e1   <= iss_par1_is;
+      iss_par2_e1   <= iss_par2_is;
+      iss_words0_e1 <= iss_words0_is;
+      iss_words1_e1 <= iss_words1_is;
+      iss_words2_e1 <= iss_words2_is;
     end
   end
+
+  // --------------------------------------------------------------------------
+  // E1 operand check
+  // --------------------------------------------------------------------------
+  function automatic [RDQ_PAR_W-1:0] iss_parity(input [RDQ_DATA_W-1:0] value);
+    integer word;
+    begin
+      for (word = 0; word < RDQ_PAR_W; word = word + 1) begin
+        iss_parity[word] = ^value[word*RDQ_WORD_W+:RDQ_WORD_W];
+      end
+    end
+  endfunction
+
+  wire iss_fail0_e1 = |((iss_parity(iss_src0_e1) ^ iss_par0_e1) & iss_words0_e1);
+  wire iss_fail1_e1 = |((iss_parity(iss_src1_e1) ^ iss_par1_e1) & iss_words1_e1);
+  wire iss_fail2_e1 = |((iss_parity(iss_src2_e1) ^ iss_par2_e1) & iss_words2_e1);
+
+  // The result is written into the entry in E2, gated by the E2 valid.
+  reg [RDQ_PSRC_S2:RDQ_PSRC_S0] iss_psrc_q;
+
+  always @(posedge clk) begin
+    iss_psrc_q <= {iss_fail2_e1, iss_fail1_e1, iss_fail0_e1};
+  end
+
+  assign iss_psrc_e2 = iss_psrc_q;
 
   // A control register write holds every younger operation until it commits.
   always @(posedge clk or negedge rst_n) begin

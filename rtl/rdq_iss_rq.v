@@ -17,7 +17,9 @@ module rdq_iss_rq (
     rq_fill,
     rq_fill_index,
     rq_fill_flags,
+    rq_fill_chk,
     rq_store_fill,
+    rq_store_error,
     rq_full,
     retire_valid,
     retire_ready,
@@ -60,7 +62,9 @@ module rdq_iss_rq (
   input wire rq_fill;
   input wire [RDQ_RQ_IDX_W-1:0] rq_fill_index;
   input wire [RDQ_FLAG_W-1:0] rq_fill_flags;
+  input wire [RDQ_CHK_W-1:0] rq_fill_chk;
   input wire rq_store_fill;
+  input wire rq_store_error;
 
   // Retire port
   output wire retire_valid;
@@ -162,6 +166,16 @@ module rdq_iss_rq (
   wire [RDQ_RQ_DEPTH*RQ_W-1:0] rq_all;
   wire [RDQ_RQ_DEPTH-1:0] rq_pending;
 
+  // A placeholder completed with an error becomes a CHK trap report.
+  wire rq_fill_error = |rq_fill_chk;
+  wire [RDQ_CHK_W-1:0] rq_store_chk = {{(RDQ_CHK_W - 1) {1'b0}}, 1'b1} << RDQ_CHK_STORE;
+  wire [RQ_TAG_LO-1:0] rq_fill_trap = {
+    {RDQ_FLAG_W{1'b0}}, 1'b1, RDQ_CAUSE_CHK, {(RDQ_HOST_W - RDQ_CHK_W) {1'b0}}, rq_fill_chk
+  };
+  wire [RQ_TAG_LO-1:0] rq_store_trap = {
+    {RDQ_FLAG_W{1'b0}}, 1'b1, RDQ_CAUSE_CHK, {(RDQ_HOST_W - RDQ_CHK_W) {1'b0}}, rq_store_chk
+  };
+
   genvar entry;
   generate
     for (entry = 0; entry < RDQ_RQ_DEPTH; entry = entry + 1) begin : gen_entry
@@ -175,8 +189,12 @@ module rdq_iss_rq (
       always @(posedge clk) begin
         if (push_hit) begin
           report_q <= rq_in;
+        end else if (fill_hit && rq_fill_error) begin
+          report_q[RQ_TAG_LO-1:0] <= rq_fill_trap;
         end else if (fill_hit) begin
           report_q[RQ_FLAGS_LO+:RDQ_FLAG_W] <= rq_fill_flags;
+        end else if (store_hit && rq_store_error) begin
+          report_q[RQ_TAG_LO-1:0] <= rq_store_trap;
         end
       end
 

@@ -153,6 +153,26 @@ module rdq_top (
   wire [RDQ_REG_W-1:0] rf_waddr1;
   wire [RDQ_DATA_W-1:0] rf_wdata1;
 
+  // Register parity
+  // The register file does not yet hold parity. Until it does, the read
+  // and load parity is formed here from the data, a register file store
+  // error never occurs, and the written parity is left unread.
+  wire [RDQ_PAR_W-1:0] rf_rpar0;
+  wire [RDQ_PAR_W-1:0] rf_rpar1;
+  wire [RDQ_PAR_W-1:0] rf_rpar2;
+  wire [RDQ_PAR_W-1:0] ldq_wb_par;
+  wire rf_st_error = 1'b0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RDQ_PAR_W-1:0] rf_wpar0;
+  wire [RDQ_PAR_W-1:0] rf_wpar1;
+  wire [RDQ_PAR_W-1:0] iss_st_par;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Residue check results
+  // The engines and the adder do not yet report their checks.
+  wire [RDQ_CHK_W-1:0] eng_chk_e6 = {RDQ_CHK_W{1'b0}};
+  wire add_chk_e8 = 1'b0;
+
   // Engine control
   wire [RDQ_HOST_W-1:0] iss_host_e2;
   // The cancel and the enables reach the divide engine once it is
@@ -180,6 +200,17 @@ module rdq_top (
   wire [RDQ_CB_IDX_W-1:0] ldq_wb_index;
   wire [RDQ_DATA_W-1:0] ldq_wb_data;
   wire ldq_wb_error;
+
+  // Parity formed from the read and load data
+  genvar par_word;
+  generate
+    for (par_word = 0; par_word < RDQ_PAR_W; par_word = par_word + 1) begin : gen_rf_par
+      assign rf_rpar0[par_word]   = ^rf_rdata0[par_word*RDQ_WORD_W+:RDQ_WORD_W];
+      assign rf_rpar1[par_word]   = ^rf_rdata1[par_word*RDQ_WORD_W+:RDQ_WORD_W];
+      assign rf_rpar2[par_word]   = ^rf_rdata2[par_word*RDQ_WORD_W+:RDQ_WORD_W];
+      assign ldq_wb_par[par_word] = ^ldq_wb_data[par_word*RDQ_WORD_W+:RDQ_WORD_W];
+    end
+  endgenerate
 
   // E8 result
   wire [RDQ_DATA_W-1:0] pak_data_e8;
@@ -306,12 +337,17 @@ module rdq_top (
       .rf_rdata0           (rf_rdata0),
       .rf_rdata1           (rf_rdata1),
       .rf_rdata2           (rf_rdata2),
+      .rf_rpar0            (rf_rpar0),
+      .rf_rpar1            (rf_rpar1),
+      .rf_rpar2            (rf_rpar2),
       .rf_wen0             (rf_wen0),
       .rf_waddr0           (rf_waddr0),
       .rf_wdata0           (rf_wdata0),
+      .rf_wpar0            (rf_wpar0),
       .rf_wen1             (rf_wen1),
       .rf_waddr1           (rf_waddr1),
       .rf_wdata1           (rf_wdata1),
+      .rf_wpar1            (rf_wpar1),
       .iss_valid_e1        (iss_valid_e1),
       .iss_valid_e2        (iss_valid_e2),
       .iss_valid_e3        (iss_valid_e3),
@@ -351,6 +387,8 @@ module rdq_top (
       .iss_host_e2         (iss_host_e2),
       .pak_data_e8         (pak_data_e8),
       .pak_flags_e8        (pak_flags_e8),
+      .eng_chk_e6          (eng_chk_e6),
+      .add_chk_e8          (add_chk_e8),
       .iss_flush           (iss_flush),
       .iss_div_cancel      (iss_div_cancel),
       .iss_trap_enables    (iss_trap_enables),
@@ -365,13 +403,16 @@ module rdq_top (
       .iss_st_size         (iss_st_size),
       .iss_st_commit       (iss_st_commit),
       .iss_st_data         (iss_st_data),
+      .iss_st_par          (iss_st_par),
       .rf_lq_full          (rf_lq_full),
       .rf_sq_full          (rf_sq_full),
       .rf_st_accept        (rf_st_accept),
+      .rf_st_error         (rf_st_error),
       .ldq_wb_valid        (ldq_wb_valid),
       .ldq_wb_index        (ldq_wb_index),
       .ldq_wb_data         (ldq_wb_data),
       .ldq_wb_error        (ldq_wb_error),
+      .ldq_wb_par          (ldq_wb_par),
       .iss_obs_is_fire     (obs_is_fire),
       .iss_obs_is_tag      (obs_is_tag),
       .iss_obs_wb_fire     (obs_wb_fire),

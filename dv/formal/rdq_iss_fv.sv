@@ -207,7 +207,7 @@ module rdq_iss_fv (
   // --------------------------------------------------------------------------
   wire alloc = u_dut.iss_fire_is;
   wire commit = u_dut.iss_commit_cm;
-  wire trap = u_dut.iss_trap_take_cm;
+  wire trap = u_dut.iss_flush_cm;
   wire [RDQ_CB_DEPTH-1:0] cb_valid = u_dut.u_cb.cb_valid;
   wire [RDQ_CB_DEPTH-1:0] cb_done = u_dut.u_cb.cb_done;
   wire [RDQ_CB_IDX_W-1:0] cb_head = u_dut.u_cb.cb_head_q;

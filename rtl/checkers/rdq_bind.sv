@@ -14,7 +14,7 @@ bind rdq_iss rdq_iss_chk u_iss_chk (
     .iq_count(u_iq.iq_count_q),
     .rq_push(iss_commit_cm),
     .rq_count(u_rq.rq_count_q),
-    .trap_take(iss_trap_take_cm),
+    .trap_take(iss_flush_cm),
     .trap_pending(iss_trap_pending_q),
     .cb_alloc(iss_fire_is),
     .cb_commit(iss_commit_cm),

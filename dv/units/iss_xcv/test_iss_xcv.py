@@ -133,7 +133,8 @@ class Bench:
                      "trap_ack", "rf_rdata0", "rf_rdata1", "rf_rdata2", "pak_data_e8",
                      "pak_flags_e8", "div_ec_valid", "div_ec_ok", "rf_lq_full", "rf_sq_full",
                      "rf_st_accept", "ldq_wb_valid", "ldq_wb_index", "ldq_wb_data",
-                     "ldq_wb_error"):
+                     "ldq_wb_error", "rf_rpar0", "rf_rpar1", "rf_rpar2", "ldq_wb_par",
+                     "rf_st_error", "eng_chk_e6", "add_chk_e8"):
             getattr(dut, name).value = 0
         dut.retire_ready.value = 1
         dut.rst_n.value = 0
