@@ -10,6 +10,7 @@ SIM_SEED     ?= 1
 SIM_TIMEOUT  ?= 1800
 # Every flop of the top starts from a random two-state value
 SIM_RANDOM_STATE = --two-state=random:$(SIM_SEED) --two-state-module $(TOP)
+SIM_FAULT_RUN = -DRDQ_FAULT_RUN
 SIM_RUN       = SIM_SEED=$(SIM_SEED) SIM_TIMEOUT=$(SIM_TIMEOUT) PYTHON=$(PYTHON) \
                 bash tools/cocotb_poppy.sh
 
