@@ -196,7 +196,13 @@ $(BUILD)/top/%/results.xml: FORCE
 	@$(call need_tools,$(SIM_TOOL))
 	@$(call need_file,$(TOP_LIST))
 	@$(call need_file,$(CHK_LIST))
-	$(SIM_RUN) $(@D) $(TOP) $* dv/tb -I$(INCLUDE) -f $(TOP_LIST) -f $(CHK_LIST)
+	$(SIM_RUN) $(@D) $(TOP) $* dv/tb $(if $(filter $*,$(FAULT_TESTS)),$(SIM_FAULT_RUN)) \
+	    -I$(INCLUDE) -f $(TOP_LIST) -f $(CHK_LIST)
+
+# Fault injection
+# These modules inject faults into the design, so they run with the checker
+# assertions that an injected fault can fire left out.
+FAULT_TESTS := test_top_iss_errors
 
 # Random start state
 # These modules run a second time with every flop of rdq_top starting from a

@@ -30,7 +30,14 @@ module rdq_iss_eng_fv (
     ldq_wb_valid,
     ldq_wb_index,
     ldq_wb_data,
-    ldq_wb_error
+    ldq_wb_error,
+    rf_rpar0,
+    rf_rpar1,
+    rf_rpar2,
+    ldq_wb_par,
+    rf_st_error,
+    eng_chk_e6,
+    add_chk_e8
 );
 
   `include "rdq_defs.vh"
@@ -71,6 +78,15 @@ module rdq_iss_eng_fv (
   input logic [RDQ_CB_IDX_W-1:0] ldq_wb_index;
   input logic [RDQ_DATA_W-1:0] ldq_wb_data;
   input logic ldq_wb_error;
+
+  // Parity and check results, free
+  input logic [RDQ_PAR_W-1:0] rf_rpar0;
+  input logic [RDQ_PAR_W-1:0] rf_rpar1;
+  input logic [RDQ_PAR_W-1:0] rf_rpar2;
+  input logic [RDQ_PAR_W-1:0] ldq_wb_par;
+  input logic rf_st_error;
+  input logic [RDQ_CHK_W-1:0] eng_chk_e6;
+  input logic add_chk_e8;
 
   localparam integer CB_CNT_W = RDQ_CB_IDX_W + 1;
   localparam integer RQ_CNT_W = RDQ_RQ_IDX_W + 1;
@@ -129,12 +145,17 @@ module rdq_iss_eng_fv (
       .rf_rdata0           (rf_rdata0),
       .rf_rdata1           (rf_rdata1),
       .rf_rdata2           (rf_rdata2),
+      .rf_rpar0            (rf_rpar0),
+      .rf_rpar1            (rf_rpar1),
+      .rf_rpar2            (rf_rpar2),
       .rf_wen0             (rf_wen0),
       .rf_waddr0           (rf_waddr0),
       .rf_wdata0           (),
+      .rf_wpar0            (),
       .rf_wen1             (rf_wen1),
       .rf_waddr1           (rf_waddr1),
       .rf_wdata1           (),
+      .rf_wpar1            (),
       .iss_valid_e1        (),
       .iss_valid_e2        (),
       .iss_valid_e3        (iss_valid_e3),
@@ -174,6 +195,8 @@ module rdq_iss_eng_fv (
       .iss_host_e2         (),
       .pak_data_e8         (pak_data_e8),
       .pak_flags_e8        (pak_flags_e8),
+      .eng_chk_e6          (eng_chk_e6),
+      .add_chk_e8          (add_chk_e8),
       .iss_flush           (),
       .iss_div_cancel      (),
       .iss_trap_enables    (),
@@ -188,13 +211,16 @@ module rdq_iss_eng_fv (
       .iss_st_size         (),
       .iss_st_commit       (st_commit),
       .iss_st_data         (),
+      .iss_st_par          (),
       .rf_lq_full          (rf_lq_full),
       .rf_sq_full          (rf_sq_full),
       .rf_st_accept        (rf_st_accept),
+      .rf_st_error         (rf_st_error),
       .ldq_wb_valid        (ldq_wb_valid),
       .ldq_wb_index        (ldq_wb_index),
       .ldq_wb_data         (ldq_wb_data),
       .ldq_wb_error        (ldq_wb_error),
+      .ldq_wb_par          (ldq_wb_par),
       .iss_obs_is_fire     (),
       .iss_obs_is_tag      (),
       .iss_obs_wb_fire     (),
@@ -910,12 +936,54 @@ module rdq_iss_eng_fv (
   wire early_allowed = m_div_live && m_div_ok && !m_div_early && m_div_index == cb_head &&
       cb_div[cb_head] && !div_finish;
 
+  // An operand parity error traps without waiting for the result.
+  wire par_trap = commit && u_dut.u_cb.cb_par_trap_all[cb_head];
+
+  // Entries whose E1 parity result has been written, in E2
+  logic [RDQ_CB_DEPTH-1:0] e1_joined;
+
+  always @(posedge clk) begin
+    for (int entry = 0; entry < RDQ_CB_DEPTH; entry++) begin
+      if (alloc && cb_tail == entry) begin
+        e1_joined[entry] <= !u_dut.iss_check_is;
+      end else if (ctl_valid[1] && stage_index(1) == entry) begin
+        e1_joined[entry] <= 1'b1;
+      end
+    end
+  end
+
+  // Deferred errors
+  wire div_error = div_finish && m_div_early && u_dut.iss_chk_e8 != '0;
+  wire store_error = rf_st_accept && rf_st_error;
+  wire defer = div_error || store_error;
+  logic defer_q;
+
+  always @(posedge clk) begin
+    defer_q <= rst_n && defer;
+  end
+
+  for (genvar entry = 0; entry < RDQ_CB_DEPTH; entry++) begin : gen_e1_joined
+    always @(*) begin
+      if (rst_n) begin
+        assert (!cb_valid[entry] || e1_joined[entry] == u_dut.u_cb.cb_e1_all[entry]);
+      end
+    end
+  end
+
   always @(*) begin
     if (rst_n) begin
       assert (!alloc || !cb_valid[cb_tail]);
       assert (!(alloc && trap));
-      assert (!commit || (cb_valid[cb_head] && (cb_done[cb_head] || early_allowed)));
-      assert (early_commit == (commit && !cb_done[cb_head]));
+      assert (!commit || (cb_valid[cb_head] && (cb_done[cb_head] || early_allowed || par_trap)));
+      assert (early_commit == (commit && !cb_done[cb_head] && !par_trap));
+      assert (!early_commit || (e1_joined[cb_head] && !u_dut.u_cb.cb_par_trap_all[cb_head]));
+      assert (!(commit && u_dut.cb_head_error) || (trap && !rf_wen0 && !st_commit &&
+          !u_dut.iss_retire_cm));
+      assert (!defer || (!commit && !rf_wen0 && !st_commit && trap && !u_dut.iss_retire_cm &&
+          !u_dut.u_cr.cr_write));
+      assert (!div_error || !u_dut.u_cr.cr_sticky);
+      assert (!defer_q || (cb_count == '0 && u_dut.u_iq.iq_count_q == '0 &&
+          u_dut.iss_trap_pending_q && (ctl_valid & ~(ctl_div & {STAGES{div_early}})) == '0));
       assert (!commit || entry_seq[cb_head] == commit_seq);
       assert (!commit || !discarded[cb_head]);
       assert (SEQ_W'(alloc_seq - commit_seq) == SEQ_W'(cb_count));

@@ -97,6 +97,25 @@ module rdq_iss_fv (
   logic [RDQ_CAUSE_W-1:0] retire_cause;
   logic [ RDQ_HOST_W-1:0] retire_host;
 
+  // --------------------------------------------------------------------------
+  // Parity and checks
+  // --------------------------------------------------------------------------
+  // Parity is formed from the data as the register file and load queue form
+  // it, and no residue or store check fails, so no error trap is taken.
+  function automatic [RDQ_PAR_W-1:0] parity_of(input [RDQ_DATA_W-1:0] value);
+    for (int word = 0; word < RDQ_PAR_W; word++) begin
+      parity_of[word] = ^value[word*RDQ_WORD_W+:RDQ_WORD_W];
+    end
+  endfunction
+
+  wire [RDQ_PAR_W-1:0] rf_rpar0 = parity_of(rf_rdata0);
+  wire [RDQ_PAR_W-1:0] rf_rpar1 = parity_of(rf_rdata1);
+  wire [RDQ_PAR_W-1:0] rf_rpar2 = parity_of(rf_rdata2);
+  wire [RDQ_PAR_W-1:0] ldq_wb_par = parity_of(ldq_wb_data);
+  wire rf_st_error = 1'b0;
+  wire [RDQ_CHK_W-1:0] eng_chk_e6 = '0;
+  wire add_chk_e8 = 1'b0;
+
   rdq_iss u_dut (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -125,12 +144,17 @@ module rdq_iss_fv (
       .rf_rdata0           (rf_rdata0),
       .rf_rdata1           (rf_rdata1),
       .rf_rdata2           (rf_rdata2),
+      .rf_rpar0            (rf_rpar0),
+      .rf_rpar1            (rf_rpar1),
+      .rf_rpar2            (rf_rpar2),
       .rf_wen0             (),
       .rf_waddr0           (),
       .rf_wdata0           (),
+      .rf_wpar0            (),
       .rf_wen1             (),
       .rf_waddr1           (),
       .rf_wdata1           (),
+      .rf_wpar1            (),
       .iss_valid_e1        (),
       .iss_valid_e2        (),
       .iss_valid_e3        (),
@@ -170,6 +194,8 @@ module rdq_iss_fv (
       .iss_host_e2         (),
       .pak_data_e8         (pak_data_e8),
       .pak_flags_e8        (pak_flags_e8),
+      .eng_chk_e6          (eng_chk_e6),
+      .add_chk_e8          (add_chk_e8),
       .iss_flush           (),
       .iss_div_cancel      (),
       .iss_trap_enables    (),
@@ -184,13 +210,16 @@ module rdq_iss_fv (
       .iss_st_size         (),
       .iss_st_commit       (),
       .iss_st_data         (),
+      .iss_st_par          (),
       .rf_lq_full          (rf_lq_full),
       .rf_sq_full          (rf_sq_full),
       .rf_st_accept        (rf_st_accept),
+      .rf_st_error         (rf_st_error),
       .ldq_wb_valid        (ldq_wb_valid),
       .ldq_wb_index        (ldq_wb_index),
       .ldq_wb_data         (ldq_wb_data),
       .ldq_wb_error        (ldq_wb_error),
+      .ldq_wb_par          (ldq_wb_par),
       .iss_obs_is_fire     (),
       .iss_obs_is_tag      (),
       .iss_obs_wb_fire     (),

@@ -236,9 +236,46 @@ module rdq_iss_chk (
   assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !cb_alloc || !cb_valid[cb_tail]);
 
+  // --------------------------------------------------------------------------
+  // Entry errors
+  // --------------------------------------------------------------------------
+  // The masks are read from the entry flops, and the entry check is formed
+  // again from the entry's data and parity.
+  localparam integer CHK_PMASK_W = RDQ_PSRC_S2 - RDQ_PSRC_S0 + 1;
+
+  function automatic logic [RDQ_PAR_W-1:0] chk_parity(input logic [RDQ_DATA_W-1:0] value);
+    for (int word = 0; word < RDQ_PAR_W; word++) begin
+      chk_parity[word] = ^value[word*RDQ_WORD_W+:RDQ_WORD_W];
+    end
+  endfunction
+
+  wire [ RDQ_DATA_W-1:0] chk_head_data = rdq_iss.u_cb.cb_data_all[cb_head*RDQ_DATA_W+:RDQ_DATA_W];
+  wire [  RDQ_PAR_W-1:0] chk_head_par = rdq_iss.u_cb.cb_par_all[cb_head*RDQ_PAR_W+:RDQ_PAR_W];
+  wire [CHK_PMASK_W-1:0] chk_head_pmask =
+      rdq_iss.u_cb.cb_psrc_all[cb_head*RDQ_PSRC_W+RDQ_PSRC_S0+:CHK_PMASK_W];
+  wire [  RDQ_CHK_W-1:0] chk_head_chk = rdq_iss.u_cb.cb_chk_all[cb_head*RDQ_CHK_W+:RDQ_CHK_W];
+  wire chk_head_entry_bad = cb_done[cb_head] && rdq_iss.u_cb.cb_host_result_all[cb_head] &&
+      chk_parity(chk_head_data)[1:0] != chk_head_par[1:0];
+  wire [RDQ_PSRC_W-1:0] chk_head_psrc = {chk_head_entry_bad, chk_head_pmask};
+  wire chk_head_error = cb_valid[cb_head] && (chk_head_psrc != '0 || chk_head_chk != '0);
+
+  // Report of an entry with an error
+  wire [CHK_RETIRE_W-RDQ_TAG_W-1:0] chk_error_report = {
+    RDQ_FLAG_W'(0),
+    1'b1,
+    (chk_head_psrc != '0) ? RDQ_CAUSE_PAR : RDQ_CAUSE_CHK,
+    (chk_head_psrc != '0) ? RDQ_HOST_W'(chk_head_psrc) : RDQ_HOST_W'(chk_head_chk)
+  };
+
+  // Deferred errors, formed from the check line and the store response
+  wire [RDQ_CHK_W-1:0] chk_div_mask = rdq_iss.u_ctl.ctl_chk_e8_q |
+      (RDQ_CHK_W'(rdq_iss.add_chk_e8) << RDQ_CHK_ADD);
+  wire chk_store_error = rq_store_fill && rdq_iss.rf_st_error;
+
   // An undone entry commits only as the early commit of the divide in
   // flight, at the head, after a decision that allowed it, with report queue
-  // space and outside the cycle its result leaves E8.
+  // space and outside the cycle its result leaves E8, or as the trap of an
+  // operand parity error, which needs no result.
   logic                    chk_div_live;
   logic                    chk_div_ok;
   logic                    chk_div_early;
@@ -247,7 +284,8 @@ module rdq_iss_chk (
   wire chk_early_allowed = chk_div_live && chk_div_ok && !chk_div_early &&
       chk_div_index == cb_head && cb_valid[cb_head] && !cb_done[cb_head] && cb_div[cb_head] &&
       !div_finish && !rq_full && !trap_take;
-  wire chk_early_commit = cb_commit && !cb_done[cb_head];
+  wire chk_par_trap = cb_commit && chk_head_pmask != '0;
+  wire chk_early_commit = cb_commit && !cb_done[cb_head] && !chk_par_trap;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -275,7 +313,8 @@ module rdq_iss_chk (
 
   a_cb_commit_done :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
-      !cb_commit || (cb_valid[cb_head] && (cb_done[cb_head] || chk_early_allowed)));
+      !cb_commit || (cb_valid[cb_head] && (cb_done[cb_head] || chk_early_allowed ||
+      chk_par_trap)));
 
   a_div_early_state :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
@@ -295,6 +334,9 @@ module rdq_iss_chk (
   // has written it since
   logic [RDQ_REG_W-1:0] chk_div_dst;
   logic                 chk_div_overwritten;
+
+  wire chk_div_error = div_finish && chk_div_early && chk_div_mask != '0;
+  wire chk_defer = chk_div_error || chk_store_error;
 
   always @(posedge clk) begin
     if (chk_early_commit) begin
@@ -840,8 +882,17 @@ module rdq_iss_chk (
       chk_reports[chk_push_seq]  <= chk_rq_in;
       chk_index_seq[chk_rq_tail] <= chk_push_seq;
     end
-    if (rq_fill) begin
+    if (rq_fill && chk_div_mask != '0) begin
+      chk_reports[chk_index_seq[rq_fill_index]][CHK_FLAGS_LO+RDQ_FLAG_W-1:0] <= {
+        RDQ_FLAG_W'(0), 1'b1, RDQ_CAUSE_CHK, RDQ_HOST_W'(chk_div_mask)
+      };
+    end else if (rq_fill) begin
       chk_reports[chk_index_seq[rq_fill_index]][CHK_FLAGS_LO+:RDQ_FLAG_W] <= rq_fill_flags;
+    end
+    if (chk_store_error) begin
+      chk_reports[chk_index_seq[rdq_iss.u_rq.rq_st_fill_index]][CHK_FLAGS_LO+RDQ_FLAG_W-1:0] <= {
+        RDQ_FLAG_W'(0), 1'b1, RDQ_CAUSE_CHK, RDQ_HOST_W'(RDQ_CHK_W'(1) << RDQ_CHK_STORE)
+      };
     end
   end
 
@@ -946,5 +997,186 @@ module rdq_iss_chk (
   a_rq_report_order :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !chk_rq_pop || (chk_report_any && retire_fields == chk_report_head));
+
+  // ==========================================================================
+  // Parity and residue errors
+  // ==========================================================================
+  // Each property is one expression, so that the formal harness can take it
+  // as written.
+  localparam integer CHK_STAGES = RDQ_LAT_PIPE;
+
+  wire [CHK_STAGES-1:0] chk_ctl_valid = rdq_iss.u_ctl.ctl_valid_q;
+  wire [CHK_STAGES-1:0] chk_ctl_div = rdq_iss.u_ctl.ctl_div_q;
+  wire [3:0] chk_record_live = {
+    rdq_iss.u_slot.gen_record[3].live_q,
+    rdq_iss.u_slot.gen_record[2].live_q,
+    rdq_iss.u_slot.gen_record[1].live_q,
+    rdq_iss.u_slot.gen_record[0].live_q
+  };
+
+  // --------------------------------------------------------------------------
+  // Words read in E1
+  // --------------------------------------------------------------------------
+  // The word table of the operand check, written from the specification.
+  function automatic logic [RDQ_PAR_W-1:0] chk_format_words(input logic [RDQ_FMT_W-1:0] format);
+    case (format)
+      RDQ_FMT_D32: chk_format_words = 4'b0001;
+      RDQ_FMT_D64, RDQ_FMT_B64: chk_format_words = 4'b0011;
+      default: chk_format_words = 4'b1111;
+    endcase
+  endfunction
+
+  function automatic logic [3*RDQ_PAR_W-1:0] chk_words(input logic [RDQ_OPC_W-1:0] opcode,
+                                                       input logic [RDQ_FMT_W-1:0] format);
+    logic [RDQ_PAR_W-1:0] words;
+    words = chk_format_words(format);
+    case (opcode)
+      RDQ_OP_ADD, RDQ_OP_SUB, RDQ_OP_CMPQ, RDQ_OP_CMPS, RDQ_OP_MIN, RDQ_OP_MAX, RDQ_OP_QUANT,
+          RDQ_OP_SAMEQ, RDQ_OP_CPSGN, RDQ_OP_MUL, RDQ_OP_DIV:
+      chk_words = {4'b0000, words, words};
+      RDQ_OP_FMA: chk_words = {words, words, words};
+      RDQ_OP_RINT, RDQ_OP_RINTX, RDQ_OP_SCALEB, RDQ_OP_LOGB, RDQ_OP_CLASS, RDQ_OP_NEG, RDQ_OP_ABS,
+          RDQ_OP_SQRT, RDQ_OP_CVTW, RDQ_OP_CVTN, RDQ_OP_CVTFS, RDQ_OP_CVTFU, RDQ_OP_CVTD32,
+          RDQ_OP_CVTD64, RDQ_OP_CVTD128, RDQ_OP_CVTB64, RDQ_OP_CVTB128, RDQ_OP_ST:
+      chk_words = {8'h00, words};
+      RDQ_OP_MVHL, RDQ_OP_MVRH: chk_words = {8'h00, 4'b1100};
+      RDQ_OP_MVHH, RDQ_OP_MVRL: chk_words = {8'h00, 4'b0011};
+      default: chk_words = '0;
+    endcase
+  endfunction
+
+  wire [3*RDQ_PAR_W-1:0] chk_words_is = rdq_iss.dec_trap_ill ? '0 : chk_words(
+      chk_opcode_is, chk_format_is
+  );
+  logic [3*RDQ_PAR_W-1:0] chk_words_e1;
+  logic [RDQ_CB_DEPTH-1:0] chk_entry_checked;
+
+  always @(posedge clk) begin
+    if (cb_alloc) begin
+      chk_words_e1 <= chk_words_is;
+      chk_entry_checked[cb_tail] <= chk_words_is != '0;
+    end
+  end
+
+  wire [3*RDQ_PAR_W-1:0] chk_words_dut = {
+    rdq_iss.u_is.iss_words2_e1, rdq_iss.u_is.iss_words1_e1, rdq_iss.u_is.iss_words0_e1
+  };
+
+  a_par_e1_words :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !rdq_iss.iss_valid_e1 || chk_words_dut == chk_words_e1);
+
+  // The E1 result written in E2, formed again from the E1 flops
+  wire [CHK_PMASK_W-1:0] chk_fail_e1 = {
+    ((chk_parity(rdq_iss.iss_src2_e1) ^ rdq_iss.u_is.iss_par2_e1) & chk_words_e1[8+:4]) != '0,
+    ((chk_parity(rdq_iss.iss_src1_e1) ^ rdq_iss.u_is.iss_par1_e1) & chk_words_e1[4+:4]) != '0,
+    ((chk_parity(rdq_iss.iss_src0_e1) ^ rdq_iss.u_is.iss_par0_e1) & chk_words_e1[0+:4]) != '0
+  };
+  logic [CHK_PMASK_W-1:0] chk_fail_e2;
+
+  always @(posedge clk) begin
+    chk_fail_e2 <= chk_fail_e1;
+  end
+
+  a_par_e2_write :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !rdq_iss.iss_valid_e2 || (rdq_iss.u_cb.cb_e1_write && rdq_iss.u_cb.cb_e1_psrc == chk_fail_e2));
+
+  // --------------------------------------------------------------------------
+  // Precise errors
+  // --------------------------------------------------------------------------
+  // An entry with an error writes no register, no store and no control
+  // register, and leaves the sticky flags alone.
+  a_err_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !(chk_head_error && (rdq_iss.rf_wen0 || st_commit || rdq_iss.iss_retire_cm ||
+      rdq_iss.u_cr.cr_write)));
+
+  a_err_report :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !(rq_push && chk_head_error) ||
+      chk_rq_in[CHK_RETIRE_W-RDQ_TAG_W-1:0] == chk_error_report);
+
+  a_err_traps :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !(cb_commit && chk_head_error) || trap_take);
+
+  // An early commit waits until the E1 result has joined the entry, two
+  // cycles after allocation, and a parity error there makes it trap.
+  a_early_after_e1 :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !rdq_iss.iss_early_cm || !chk_entry_checked[cb_head] || chk_entry_age[cb_head] >= 2);
+
+  a_early_no_error :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !rdq_iss.iss_early_cm || chk_head_pmask == '0);
+
+  // --------------------------------------------------------------------------
+  // Deferred errors
+  // --------------------------------------------------------------------------
+  logic chk_defer_q;
+
+  always @(posedge clk) begin
+    chk_defer_q <= rst_n && chk_defer;
+  end
+
+  a_defer_no_commit :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !chk_defer || (!cb_commit && !rq_push && !rdq_iss.rf_wen0 && !st_commit &&
+      !rdq_iss.iss_retire_cm && !rdq_iss.u_cr.cr_write));
+
+  // A failing divide adds no sticky flag, and nothing commits beside it.
+  a_defer_div_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !chk_div_error || !rdq_iss.u_cr.cr_sticky);
+
+  a_defer_flush :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !chk_defer || (trap_take && rdq_iss.iss_flush));
+
+  a_defer_cancel :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !(chk_defer && rdq_iss.u_div.div_live_q && !div_early) || rdq_iss.iss_div_cancel);
+
+  // In the next cycle only an early-committed divide is left in flight.
+  a_defer_discards :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !chk_defer_q || (cb_count == '0 && iq_count == '0 && trap_pending &&
+      (chk_ctl_valid & ~(chk_ctl_div & {CHK_STAGES{div_early}})) == '0 &&
+      chk_record_live[2:0] == '0 && (!chk_record_live[3] || div_early)));
+
+  // The failing divide still writes its register, with inverted parity.
+  a_defer_div_parity :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !rdq_iss.rf_wen1 ||
+      rdq_iss.rf_wpar1 == (chk_parity(rdq_iss.rf_wdata1) ^ {RDQ_PAR_W{chk_div_error}}));
+
+  a_commit_parity :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !(rdq_iss.rf_wen0 || st_commit) ||
+      (rdq_iss.rf_wpar0 == chk_head_par && rdq_iss.iss_st_par == chk_head_par));
+
+`ifndef RDQ_FAULT_RUN
+  // --------------------------------------------------------------------------
+  // No false alarm
+  // --------------------------------------------------------------------------
+  // Without an injected fault every parity agrees and every check passes.
+  a_no_e1_error :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !rdq_iss.iss_valid_e2 || chk_fail_e2 == '0);
+
+  a_no_entry_error :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !chk_head_error);
+
+  a_no_deferred_error :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen) !chk_defer);
+
+  a_no_error_report :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !(retire_valid && retire_fields[CHK_FLAGS_LO-1] &&
+      (retire_fields[RDQ_HOST_W+:RDQ_CAUSE_W] == RDQ_CAUSE_PAR ||
+      retire_fields[RDQ_HOST_W+:RDQ_CAUSE_W] == RDQ_CAUSE_CHK)));
+`endif
 
 endmodule

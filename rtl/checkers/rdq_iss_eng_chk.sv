@@ -214,13 +214,16 @@ module rdq_iss_eng_chk (
   // Completion buffer and scoreboard with early commit
   // --------------------------------------------------------------------------
   // An undone entry commits only as the early commit of the divide in
-  // flight, after a decision that allowed it.
+  // flight, after a decision that allowed it, or as a parity trap.
   wire chk_early_allowed = chk_live && chk_ok && !chk_early && chk_index == cb_head &&
       cb_div[cb_head] && !div_finish;
 
+  // An operand parity error traps without waiting for the result.
+  wire chk_par_trap = rdq_iss.u_cb.cb_par_trap_all[cb_head];
+
   a_eng_commit_undone :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
-      cb_commit && !cb_done[cb_head] |-> chk_early_allowed && div_early_commit);
+      cb_commit && !cb_done[cb_head] |-> (chk_early_allowed && div_early_commit) || chk_par_trap);
 
   a_eng_early_commit :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
@@ -278,7 +281,8 @@ module rdq_iss_eng_chk (
 
   a_eng_xcv_no_early :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
-      !(cb_commit && cb_valid[cb_head] && chk_xcv_entry[cb_head] && !cb_done[cb_head]));
+      !(cb_commit && cb_valid[cb_head] && chk_xcv_entry[cb_head] && !cb_done[cb_head] &&
+      !chk_par_trap));
 
   generate
     for (entry = 0; entry < RDQ_CB_DEPTH; entry++) begin : gen_xcv_entry
@@ -306,7 +310,8 @@ module rdq_iss_eng_chk (
 
   a_eng_dfma_no_early :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
-      !(cb_commit && cb_valid[cb_head] && chk_dfma_entry[cb_head] && !cb_done[cb_head]));
+      !(cb_commit && cb_valid[cb_head] && chk_dfma_entry[cb_head] && !cb_done[cb_head] &&
+      !chk_par_trap));
 
   generate
     for (entry = 0; entry < RDQ_CB_DEPTH; entry++) begin : gen_dfma_entry

@@ -1,0 +1,171 @@
+.. ============================================================================
+.. rdq_iss.rst : parity and error traps of the issue unit
+.. ============================================================================
+
+====================================
+Issue Unit Parity and Error Handling
+====================================
+
+1  Design
+=========
+
+The issue unit carries one even-parity bit per 32-bit word beside every
+register value it holds or moves, checks the words each operation reads in
+E1, checks the words that leave in ``retire_host`` at commit, and turns the
+residue check results of the datapaths into precise or deferred ``CHK``
+traps. Parity is formed in two places only: from the E8 result
+(``iss_data_e8``, the pass-through data and the merged half moves included)
+and, by the register file, when a load response is registered. The E8 parity
+goes to the completion buffer, to the E8 forward into the E1 operand flops
+and to register write port 1. Nothing else forms parity again.
+
+1.1  Fields added
+-----------------
+
+The flops below were added. Hierarchical names are below ``rdq_top``.
+
+====================================================  =====  ==============================
+Flop                                                  Bits   Contents
+====================================================  =====  ==============================
+``u_iss.u_is.iss_par0_e1`` to ``iss_par2_e1``         4      parity of the E1 operand flops
+``u_iss.u_is.iss_words0_e1`` to ``iss_words2_e1``     4      words each source reads
+``u_iss.u_is.iss_psrc_q``                             3      E1 result, written in E2
+``u_iss.u_cb.gen_entry[i].par_q``                     4      parity of ``data_q``
+``u_iss.u_cb.gen_entry[i].par_mask_q``                3      PAR mask bits S0 to S2
+``u_iss.u_cb.gen_entry[i].chk_mask_q``                9      CHK mask
+``u_iss.u_cb.gen_entry[i].e1_q``                      1      E1 result has joined the entry
+``u_iss.u_ctl.ctl_chk_e7_q``, ``ctl_chk_e8_q``        9      engine check results, E7 and E8
+====================================================  =====  ==============================
+
+2  Checks
+=========
+
+2.1  Operand check in E1
+------------------------
+
+Each operand flop is loaded with the parity of the source it was taken from
+(``rf_rpar0`` to ``rf_rpar2``, the producing entry's ``par_q``, the E8 parity,
+or ``ldq_wb_par``). In E1 the parity of the words listed below is compared
+with the flop's parity. A failing source sets its bit of the PAR mask, which
+is registered and written into the operation's entry in E2, by the entry
+index of the control line.
+
+========================================  ==================  ============
+Operation                                 Source              Words
+========================================  ==================  ============
+operand in D32                            its source          0
+operand in D64 or B64                     its source          0, 1
+operand in D128 or B128                   its source          0 to 3
+``CVTW``, ``CVTN`` and radix conversions  source 0            source format
+``ST``                                    source 0 (data)     store format
+``MVHL``                                  destination         2, 3
+``MVHH``                                  destination         0, 1
+``MVRL``                                  source 0            0, 1
+``MVRH``                                  source 0            2, 3
+host operands, ``LD``, ``RDCR``,          none                none
+``WRCR``, illegal operations
+========================================  ==================  ============
+
+The count of ``SCALEB``, the integers of ``CVTSF`` and ``CVTUF`` and the host
+half of the half moves come from ``issue_host`` and are not checked.
+
+2.2  Entry check at commit
+--------------------------
+
+At the head, the words 0 and 1 of a done entry whose result leaves in
+``retire_host`` are compared with ``par_q``. Each entry forms this term from
+its own flops, so the one-hot head select stays last on the commit path. A
+failure sets mask bit ``ENTRY``.
+
+2.3  Residue results
+--------------------
+
+``eng_chk_e6`` is taken for the operation in E6 when that stage is valid,
+masked to the bits ``BMUL`` to ``BDIV``, and carried to E8. There
+``add_chk_e8`` is added as bit ``ADD``, and the mask is written into the
+entry with the result.
+
+3  Rules
+========
+
+3.1  Precise errors
+-------------------
+
+An entry with a nonzero PAR or CHK mask, or a failing entry check, traps at
+the head like an illegal operation. It writes no register, no store, no
+control register and no sticky flag. Its report has ``retire_trap`` 1, flags
+0, and cause ``PAR`` with the PAR mask in ``retire_host`` or else ``CHK``
+with the CHK mask. Both causes come ahead of every other cause and ignore the
+trap enables. An entry with a PAR mask traps as soon as it is at the head,
+without waiting for its result.
+
+A divide or square root marked for early commit commits early only once
+``e1_q`` is set, two cycles after allocation. Entries without an E1 check set
+``e1_q`` at allocation. With a nonzero PAR mask the divide traps instead, and
+the divider is cancelled as at any trap. The divide engine's decision arrives
+three cycles after IS, so the wait is never seen in a fault-free run.
+
+3.2  Deferred errors
+--------------------
+
+A deferred error is an early-committed divide whose CHK mask is nonzero at
+E8, or ``rf_st_error`` with ``rf_st_accept``. In the cycle it is found,
+nothing commits and the flush of a trap is raised (``iss_flush``), which
+clears the completion buffer with its head, the issue queue, the control
+line except an early-committed divide, the slot records, the divider of an
+uncommitted divide, and the uncommitted stores and loads in the register
+file. The waiting report is completed with ``retire_trap`` 1, cause ``CHK``,
+flags 0 and the CHK mask (``STORE`` for the store). The failing divide still
+writes its register through port 1 unless a younger commit has written it,
+with every bit of ``rf_wpar1`` inverted, and it adds no sticky flag. The trap
+is then outstanding until ``trap_ack``. A deferred error that arrives while a
+trap is outstanding flushes an empty unit and is released by the same
+acknowledge.
+
+4  Coverage of the Flops
+========================
+
+The table below gives the flops that hold an operation's data and the cycles
+in which parity covers them.
+
+======================================  =====================================
+Flop                                    Covered
+======================================  =====================================
+``u_iss.iss_src0_e1`` to ``src2_e1``    E1, for the words the operation reads
+``u_iss.u_cb.gen_entry[i].data_q``      from the result write to commit, for
+                                        the register or store value (checked
+                                        when read, in E1 of a consumer or in
+                                        the register file), and words 0 and 1
+                                        of a host result at commit
+======================================  =====================================
+
+The flops of the unit listed below are not covered by parity or residue.
+
+====================================================  ======
+Flops                                                 Count
+====================================================  ======
+Report queue (64 reports, output register, pending,   5472
+pointers, store report indices)
+Control register (enables, sticky flags, rounding)    13
+Tags (issue queue, completion buffer, divide)         152
+Addresses and host data (issue queue host field,      256
+``iss_host_e1``, ``ctl_host_e2``)
+Pass-through data of the control line, E2 to E8       896
+(``u_ctl.gen_pass[*].data_q``)
+Error masks, word masks, E1 flags and check line      241
+====================================================  ======
+
+The pass-through data is formed in E1 from checked operands and receives its
+parity in E8, so a fault in its E2 to E8 flops gives a wrong value with good
+parity. Control state (valid, done and decode bits, scoreboard, slot records,
+divide state) is not covered either.
+
+5  Fault Injection
+==================
+
+The module ``dv/tb/test_top_iss_errors.py`` runs with ``RDQ_FAULT_RUN``
+defined (``FAULT_TESTS`` in the Makefile). It flips E1 parity bits, forces
+``par_q``, ``par_mask_q`` and ``chk_mask_q`` of the operation's entry, and
+raises ``eng_chk_e6``, ``add_chk_e8`` and ``rf_st_error`` for one operation,
+and checks the trap, cause, mask, discarded younger work and unchanged
+destination that the rules above give.
