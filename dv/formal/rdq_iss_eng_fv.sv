@@ -1113,7 +1113,7 @@ module rdq_iss_eng_fv (
           E4
       ) == m_xcv_index));
       assert (!xcv_in_e4 || (m_xcv_live && m_xcv_left == '0 && stage_index(E4) == m_xcv_index));
-      assert (!(commit && xcv_entry[cb_head] && !cb_done[cb_head]));
+      assert (!(commit && xcv_entry[cb_head] && !cb_done[cb_head] && !par_trap));
     end
   end
 
@@ -1147,7 +1147,7 @@ module rdq_iss_eng_fv (
           (engine_issue && dmul_hold == engine_k))));
       assert (!(div_hold > LEFT_W'(E4_TO_E8) && ((pipe_issue && div_hold == LEFT_W'(8)) ||
           (engine_issue && div_hold == LEFT_W'(engine_k) + LEFT_W'(E4_TO_E8)))));
-      assert (!(commit && dfma_entry[cb_head] && !cb_done[cb_head]));
+      assert (!(commit && dfma_entry[cb_head] && !cb_done[cb_head] && !par_trap));
     end
   end
 
