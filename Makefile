@@ -202,7 +202,7 @@ $(BUILD)/top/%/results.xml: FORCE
 # These modules inject faults, so they are compiled with RDQ_FAULT_RUN,
 # which turns off the checkers' datapath assertions that an injected fault
 # can fire. The protocol assertions stay on.
-FAULT_TESTS := $(filter test_top_err_%,$(TOP_TESTS))
+FAULT_TESTS := $(filter test_top_err_% test_top_iss_errors,$(TOP_TESTS))
 FAULT_FLAGS :=
 $(foreach test,$(FAULT_TESTS),\
     $(eval $(BUILD)/top/$(test)/results.xml: FAULT_FLAGS = $$(call sim_define,RDQ_FAULT_RUN)))
