@@ -26,3 +26,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rdq_pak.v" -match "*rnd_exp_e8*"
 // The engines share one start port list, and no divide reads the host
 // operand.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rdq_div.v" -match "*iss_host_e2*"
+
+// Residue generator and residue product
+// The modular sums keep a fifth bit that the reduction drops again.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdq_res.v" -match "*'eac'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdq_res.v" -match "*'nine'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdq_res_mul.v" -match "*'res_bin_eac'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdq_res_mul.v" -match "*'res_dec_mod'*"
