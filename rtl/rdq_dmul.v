@@ -43,7 +43,8 @@ module rdq_dmul (
     dmul_spec_class_e4,
     dmul_spec_sign_e4,
     dmul_spec_pay_e4,
-    dmul_spec_flags_e4
+    dmul_spec_flags_e4,
+    dmul_chk_e6
 );
   `include "rdq_defs.vh"
 
@@ -155,6 +156,7 @@ module rdq_dmul (
   output reg dmul_spec_sign_e4;
   output reg [RDQ_COEF_W-1:0] dmul_spec_pay_e4;
   output reg [RDQ_FLAG_W-1:0] dmul_spec_flags_e4;
+  output wire [1:0] dmul_chk_e6;
 
   genvar digit;
 
@@ -671,6 +673,9 @@ module rdq_dmul (
   wire fold_sticky;
   wire fold_sign;
   wire [RDQ_EXP_W-1:0] fold_exp;
+  wire [DMUL_FLD_W-1:0] fold_sum;
+  wire fold_sum_carry;
+  wire fold_node_diff;
 
   rdq_dmul_fold u_fold (
       .clk           (clk),
@@ -693,7 +698,10 @@ module rdq_dmul (
       .fold_digits   (fold_digits),
       .fold_sticky   (fold_sticky),
       .fold_sign     (fold_sign),
-      .fold_exp      (fold_exp)
+      .fold_exp      (fold_exp),
+      .fold_sum      (fold_sum),
+      .fold_sum_carry(fold_sum_carry),
+      .fold_node_diff(fold_node_diff)
   );
 
   // ---------------------------------------------------------------------------
@@ -746,6 +754,54 @@ module rdq_dmul (
     dmul_pref_e4     <= dmul_out ? dmul_res_pref : {RDQ_EXP_W{1'b0}};
     dmul_spec_pay_e4 <= dmul_out ? dmul_res_pay : {RDQ_COEF_W{1'b0}};
   end
+
+  // ===========================================================================
+  // Residue checks
+  // ===========================================================================
+  // The lane select of the load cycle leaves out the flush, which comes late
+  // in the cycle. A load that the flush cancels only writes the operand
+  // residues, which no check reads before the next load.
+  wire dmul_take_y = dmul_run & (dmul_count == {{(DMUL_CNT_W - 1) {1'b0}}, 1'b1});
+  wire dmul_load_early = (iss_valid_e2 & (iss_opcode_e2 == RDQ_OP_MUL) &
+      (dmul_d128_e2 | dmul_d64_e2)) | dmul_norm;
+
+  rdq_dmul_res u_res (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .iss_flush    (iss_flush),
+      .res_load     (dmul_load_early),
+      .res_mcand    (dmul_mcand_in),
+      .res_mplr     (dmul_mplr_in),
+      .res_run      (dmul_run),
+      .res_digit    (dmul_mplr[DMUL_DIG_BITS-1:0]),
+      .res_rest     (dmul_mplr),
+      .res_take_y   (dmul_take_y),
+      .res_last_run (dmul_run_done),
+      .res_last     (dmul_last),
+      .res_fma      (dmul_fma),
+      .res_fold_out (dmul_fold[DMUL_FOLD_STEPS-1]),
+      .res_valid_e4 (dmul_valid_e4),
+      .res_x1       (dmul_x1),
+      .res_x2       (dmul_x2),
+      .res_x3       (dmul_x3),
+      .res_x4       (dmul_x4),
+      .res_x5       (dmul_x5),
+      .res_x6       (dmul_x6),
+      .res_x7       (dmul_x7),
+      .res_x8       (dmul_x8),
+      .res_x9       (dmul_x9),
+      .res_acc_sum  (dmul_acc_sum),
+      .res_acc_carry(dmul_acc_carry),
+      .res_low      (dmul_low),
+      .res_ystar    (fma_ystar),
+      .res_clamp    (fma_clamp),
+      .res_prod_nz  (fma_prod_nz),
+      .res_sub      (fma_sub),
+      .res_cout     (fold_sum_carry),
+      .res_mag      (fold_sum),
+      .res_node_diff(fold_node_diff),
+      .res_chk_e6   (dmul_chk_e6)
+  );
 
   // The window is fully resolved, so no carry-save half or carry-in is sent.
   assign dmul_carry_e4 = {RDQ_WIN_W{1'b0}};

@@ -22,7 +22,10 @@ module rdq_dmul_fold (
     fold_digits,
     fold_sticky,
     fold_sign,
-    fold_exp
+    fold_exp,
+    fold_sum,
+    fold_sum_carry,
+    fold_node_diff
 );
   `include "rdq_defs.vh"
 
@@ -66,6 +69,9 @@ module rdq_dmul_fold (
   output wire fold_sticky;
   output wire fold_sign;
   output wire [RDQ_EXP_W-1:0] fold_exp;
+  output wire [FOLD_W-1:0] fold_sum;
+  output wire fold_sum_carry;
+  output wire fold_node_diff;
 
   genvar digit;
   genvar level;
@@ -143,9 +149,7 @@ module rdq_dmul_fold (
   wire [FOLD_DIG-1:0] fold_carry0;
   wire [FOLD_DIG-1:0] fold_carry1;
   // The sum never leaves the field
-  /* verilator lint_off UNUSEDSIGNAL */
   wire fold_cout0;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire fold_cout1;
 
   rdq_pfx #(
@@ -161,6 +165,37 @@ module rdq_dmul_fold (
       .pfx_cout0 (fold_cout0),
       .pfx_cout1 (fold_cout1)
   );
+
+  // ---------------------------------------------------------------------------
+  // Carry tree copy
+  // ---------------------------------------------------------------------------
+  // A carry into a digit that sums to nine can change that digit by nine
+  // without a carry out, which no residue sees. A second tree with its own
+  // split register is compared with the first after the register. Synthesis
+  // would merge the two trees, so the copy is kept apart.
+  wire [FOLD_DIG-1:0] fold_copy_carry0;
+  wire [FOLD_DIG-1:0] fold_copy_carry1;
+  wire fold_copy_cout0;
+  wire fold_copy_cout1;
+
+  (* dont_touch = "true" *)
+  rdq_pfx #(
+      .GROUPS(FOLD_DIG),
+      .LEVELS(FOLD_LEVELS),
+      .SPLIT (FOLD_SPLIT)
+  ) u_pfx_copy (
+      .clk       (clk),
+      .grp_gen   (fold_gen_now),
+      .grp_prop  (fold_prop_now),
+      .pfx_carry0(fold_copy_carry0),
+      .pfx_carry1(fold_copy_carry1),
+      .pfx_cout0 (fold_copy_cout0),
+      .pfx_cout1 (fold_copy_cout1)
+  );
+
+  assign fold_node_diff = |{fold_carry0 ^ fold_copy_carry0, fold_carry1 ^ fold_copy_carry1,
+                            fold_cout0 ^ fold_copy_cout0, fold_cout1 ^ fold_copy_cout1};
+  assign fold_sum_carry = fold_cout1;
 
   // ---------------------------------------------------------------------------
   // Magnitude
@@ -280,6 +315,7 @@ module rdq_dmul_fold (
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign fold_digits = fold_out[RDQ_WIN_W-1:0];
+  assign fold_sum = fold_mag;
 
   // ---------------------------------------------------------------------------
   // Sticky, sign and exponent

@@ -64,6 +64,7 @@ rtl/rdq_dmul_cpa.v
 rtl/rdq_dmul_win.v
 rtl/rdq_dmul_fma.v
 rtl/rdq_dmul_fold.v
+rtl/rdq_dmul_res.v
 rtl/rdq_div.v
 rtl/rdq_div_ec.v
 rtl/rdq_ddiv.v

@@ -229,6 +229,11 @@ module rdq_top (
   wire [RDQ_COEF_W-1:0] dmul_spec_pay_e4;
   wire [RDQ_FLAG_W-1:0] dmul_spec_flags_e4;
 
+  // Residue check result, read by the issue unit once it takes engine checks
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] dmul_chk_e6;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   wire div_valid_e4;
   wire [RDQ_WIN_W-1:0] div_sum_e4;
   wire [RDQ_WIN_W-1:0] div_carry_e4;
@@ -617,7 +622,8 @@ module rdq_top (
       .dmul_spec_class_e4(dmul_spec_class_e4),
       .dmul_spec_sign_e4 (dmul_spec_sign_e4),
       .dmul_spec_pay_e4  (dmul_spec_pay_e4),
-      .dmul_spec_flags_e4(dmul_spec_flags_e4)
+      .dmul_spec_flags_e4(dmul_spec_flags_e4),
+      .dmul_chk_e6       (dmul_chk_e6)
   );
 
   rdq_div u_div (

@@ -142,7 +142,8 @@ bind rdq_dmul rdq_dmul_chk u_dmul_chk (
     .y_star      (fma_ystar),
     .base        (fma_base),
     .fold_shift  (u_fold.fold_shift),
-    .fold_zero   (u_fold.fold_zero)
+    .fold_zero   (u_fold.fold_zero),
+    .chk_e6      (dmul_chk_e6)
 );
 
 bind rdq_top rdq_top_chk u_top_chk (

@@ -32,7 +32,8 @@ module rdq_dmul_chk (
     y_star,
     base,
     fold_shift,
-    fold_zero
+    fold_zero,
+    chk_e6
 );
 
   `include "rdq_defs.vh"
@@ -94,6 +95,7 @@ module rdq_dmul_chk (
   input logic [RDQ_EXP_W-1:0] base;
   input logic [CHK_SH_W-1:0] fold_shift;
   input logic fold_zero;
+  input logic [1:0] chk_e6;
 
   // --------------------------------------------------------------------------
   // First reset
@@ -178,8 +180,35 @@ module rdq_dmul_chk (
       $onehot0({fold_load, fold}));
 
   // --------------------------------------------------------------------------
+  // Result fields
+  // --------------------------------------------------------------------------
+  logic signed [7:0] chk_lead;
+
+  always_comb begin
+    chk_lead = -1;
+    for (int digit = 0; digit < RDQ_WIN_DIG; digit++) begin
+      if (sum_e4[4*digit+:4] != 4'd0) chk_lead = 8'(digit);
+    end
+  end
+
+  wire signed [7:0] chk_place = fma_d128 ? 8'(RDQ_DIG34 + 1) : 8'(RDQ_DIG16 + 1);
+  wire signed [CHK_WIDE_W-1:0] chk_exp = CHK_WIDE_W'(signed'(exp_e4));
+  wire signed [CHK_WIDE_W-1:0] chk_pref = CHK_WIDE_W'(signed'(pref_e4));
+  wire signed [CHK_WIDE_W-1:0] chk_qmin = fma_d128 ? -CHK_WIDE_W'(RDQ_D128_BIAS) :
+      -CHK_WIDE_W'(RDQ_D64_BIAS);
+  wire signed [CHK_WIDE_W-1:0] chk_lead_w = CHK_WIDE_W'(chk_lead);
+  wire signed [CHK_WIDE_W-1:0] chk_emin = fma_d128 ? CHK_WIDE_W'(CHK_EMIN128) :
+      CHK_WIDE_W'(CHK_EMIN64);
+  wire chk_floor = chk_exp == chk_qmin - CHK_LTOP_W;
+  wire chk_fma_out = valid_e4 && fma && !spec_e4;
+  wire chk_live = chk_fma_out && chk_lead >= 0;
+
+  // --------------------------------------------------------------------------
   // Placement
   // --------------------------------------------------------------------------
+  // The placement and window assertions read datapath values, which the
+  // fault-injection runs corrupt on purpose, so those runs leave them out.
+`ifndef RDQ_FAULT_RUN
   // The placement steps have settled by the fold and hold through it
   a_placement_settled :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
@@ -209,27 +238,6 @@ module rdq_dmul_chk (
   // --------------------------------------------------------------------------
   // Window
   // --------------------------------------------------------------------------
-  logic signed [7:0] chk_lead;
-
-  always_comb begin
-    chk_lead = -1;
-    for (int digit = 0; digit < RDQ_WIN_DIG; digit++) begin
-      if (sum_e4[4*digit+:4] != 4'd0) chk_lead = 8'(digit);
-    end
-  end
-
-  wire signed [7:0] chk_place = fma_d128 ? 8'(RDQ_DIG34 + 1) : 8'(RDQ_DIG16 + 1);
-  wire signed [CHK_WIDE_W-1:0] chk_exp = CHK_WIDE_W'(signed'(exp_e4));
-  wire signed [CHK_WIDE_W-1:0] chk_pref = CHK_WIDE_W'(signed'(pref_e4));
-  wire signed [CHK_WIDE_W-1:0] chk_qmin = fma_d128 ? -CHK_WIDE_W'(RDQ_D128_BIAS) :
-      -CHK_WIDE_W'(RDQ_D64_BIAS);
-  wire signed [CHK_WIDE_W-1:0] chk_lead_w = CHK_WIDE_W'(chk_lead);
-  wire signed [CHK_WIDE_W-1:0] chk_emin = fma_d128 ? CHK_WIDE_W'(CHK_EMIN128) :
-      CHK_WIDE_W'(CHK_EMIN64);
-  wire chk_floor = chk_exp == chk_qmin - CHK_LTOP_W;
-  wire chk_fma_out = valid_e4 && fma && !spec_e4;
-  wire chk_live = chk_fma_out && chk_lead >= 0;
-
   // The leading digit sits at P + 1 unless the sum is short, when the
   // window holds all of it, or the window exponent stands at its floor
   a_lead_place :
@@ -251,6 +259,7 @@ module rdq_dmul_chk (
   a_zero_exact :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       chk_fma_out && chk_lead < 0 |-> !sticky_e4 || !fold_zero);
+`endif
 
   // --------------------------------------------------------------------------
   // Fold cases
@@ -296,5 +305,14 @@ module rdq_dmul_chk (
   c_cancel_subnormal :
   cover property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       chk_both_out && fma_sub && chk_subnormal);
+
+  // --------------------------------------------------------------------------
+  // Residue checks
+  // --------------------------------------------------------------------------
+  // Every check is exact, so a run without injected faults never raises one
+`ifndef RDQ_FAULT_RUN
+  a_no_residue_alarm :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen) chk_e6 == 2'b00);
+`endif
 
 endmodule

@@ -29,6 +29,7 @@ module rdq_dmul_chain (
     dmul_spec_sign_e4,
     dmul_spec_pay_e4,
     dmul_spec_flags_e4,
+    dmul_chk_e6,
     chain_mon_e4,
     pak_data_e8,
     pak_flags_e8
@@ -62,6 +63,7 @@ module rdq_dmul_chain (
   output wire dmul_spec_sign_e4;
   output wire [RDQ_COEF_W-1:0] dmul_spec_pay_e4;
   output wire [RDQ_FLAG_W-1:0] dmul_spec_flags_e4;
+  output wire [1:0] dmul_chk_e6;
   output wire [2:0] chain_mon_e4;
   output wire [RDQ_DATA_W-1:0] pak_data_e8;
   output wire [RDQ_FLAG_W-1:0] pak_flags_e8;
@@ -222,7 +224,8 @@ module rdq_dmul_chain (
       .dmul_spec_class_e4(dmul_spec_class_e4),
       .dmul_spec_sign_e4(dmul_spec_sign_e4),
       .dmul_spec_pay_e4(dmul_spec_pay_e4),
-      .dmul_spec_flags_e4(dmul_spec_flags_e4)
+      .dmul_spec_flags_e4(dmul_spec_flags_e4),
+      .dmul_chk_e6(dmul_chk_e6)
   );
 
   // ---------------------------------------------------------------------------

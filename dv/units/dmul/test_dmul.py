@@ -273,6 +273,10 @@ class Bench:
         self.outputs = {name: getattr(dut, name)._handle for name in
                         BUNDLE + ("dmul_valid_e4", "pak_data_e8", "pak_flags_e8")}
         self.monitor = dut.chain_mon_e4._handle
+        self.check = dut.dmul_chk_e6._handle
+        self.alarms = []
+        self.valid_cycles = []
+        self.fault = None
         self.driven = {}
         self.idle_driven = False
 
@@ -339,19 +343,34 @@ class Bench:
         assert self.checked == len(self.checks), "not every result was checked"
         assert self.valid_seen == len(self.valid_expected), "hand-over count differs"
         assert not self.failures, f"{len(self.failures)} mismatches"
+        if self.fault is None:
+            for cycle, value in self.alarms[:10]:
+                dut._log.error("cycle %d: dmul_chk_e6 %s in a run without a fault", cycle,
+                               format(value, "02b"))
+            assert not self.alarms, f"{len(self.alarms)} false residue alarms"
 
     def observe(self):
         # Valid and the OR of the carry and of the whole bundle come in one
         # read. Only a cycle that is not clean reads the signals one by one,
         # which records exactly the failures it would have found anyway.
         cycle = self.cycle
+        check = self.check.get_signal_val_binstr()
+        if check != "00":
+            self.alarms.append((cycle, int(check.replace("x", "1").replace("z", "1"), 2)))
+        if self.fault is not None:
+            self.fault.step(cycle)
         monitor = self.monitor.get_signal_val_binstr()
         expected = cycle in self.valid_expected
+        if expected:
+            self.valid_cycles.append(cycle)
         if monitor == ("100" if expected else "000") or (expected and monitor == "101"):
             self.valid_seen += expected
         else:
             self.observe_signals()
         op = self.checks.get(cycle)
+        if op is not None and op.get("faulted"):
+            self.checked += 1
+            op = None
         if op is not None:
             self.checked += 1
             got = (self.read("pak_data_e8"), self.read("pak_flags_e8"))
@@ -1176,3 +1195,280 @@ async def test_fma_case_table(dut):
         ops.append(op)
     assert not disagree, f"{len(disagree)} table lines differ from the model: {disagree[:5]}"
     await run_ops(dut, "test_fma_case_table", ops, gap=(0, 0), others=0.2)
+
+
+# ----------------------------------------------------------------------------
+# Residue checks
+# ----------------------------------------------------------------------------
+CHK_DMUL = 1
+CHK_DFMA = 2
+CHK_PRODUCT = 4
+
+
+@cocotb.test()
+async def test_residue_clean(dut):
+    """Cases that push the residue checks to their edges, none of which may
+    raise dmul_chk_e6: every pair of coefficient lengths, all-nines
+    products that fill every saved carry, zero and one coefficients,
+    clamped addends, cancellation to exact zero, differences with and
+    without a carry out of sum + 1, and specials."""
+    rng = seeded("test_residue_clean", dut._log)
+    ops = []
+    for fmt in (defs.FMT_D64, defs.FMT_D128):
+        p = FORMATS[fmt].digits
+        nines = 10**p - 1
+        step = 1 if fmt == defs.FMT_D64 else 3
+        for da in range(1, p + 1, step):
+            for db in range(1, p + 1, step):
+                ops.append(finite_pair(fmt, rng.choice(ALL_RM), (0, coef_of(rng, da), 0),
+                                       (1, coef_of(rng, db), 0), f"lengths {da}x{db}"))
+        for rm in ALL_RM:
+            ops.append(finite_pair(fmt, rm, (0, nines, 0), (0, nines, 0), "nines"))
+            ops.append(finite_pair(fmt, rm, (0, nines, 0), (1, 0, 0), "zero"))
+            ops.append(finite_pair(fmt, rm, (1, 1, 0), (0, 1, 0), "ones"))
+            ops.append(finite_pair(fmt, rm, (0, int("9" * (p - 1) + "8"), 0),
+                                   (0, int("89" * (p // 2)), 0), "eights and nines"))
+            for sign in (0, 1):
+                # Addends far above the product clamp it to its sticky digit
+                ops.append(fma_finite(fmt, rm, (0, nines, -3 * p), (0, nines, 0),
+                                      (sign, nines, 0), "clamped"))
+                ops.append(fma_finite(fmt, rm, (0, 0, 0), (0, nines, 0), (sign, nines, 0),
+                                      "zero product"))
+                # Cancellation to zero and differences on both sides of zero
+                ops.append(fma_finite(fmt, rm, (0, nines, 0), (0, 1, 0), (1, nines, 0),
+                                      "full cancellation"))
+                ops.append(fma_finite(fmt, rm, (0, nines, 0), (sign, nines, 0),
+                                      (1 - sign, nines, p), "difference"))
+                ops.append(fma_finite(fmt, rm, (0, nines, 0), (sign, nines, 0),
+                                      (1 - sign, 1, 2 * p - 1), "difference, addend larger"))
+                ops.append(fma_finite(fmt, rm, (0, nines, 0), (sign, nines, 0),
+                                      (1 - sign, nines, -p), "difference, addend below"))
+                ops.append(fma_finite(fmt, rm, (0, nines, 0), (sign, nines, 0),
+                                      (1 - sign, nines, -3 * p), "sticky addend"))
+        for kind in (INF, QNAN, SNAN):
+            ops.append(mul_op(fmt, defs.RM_RNE, special(fmt, kind, 0, 7), finite(fmt, 0, 3, 0)))
+            ops.append(fma_op(fmt, defs.RM_RNE, finite(fmt, 0, nines, 0), special(fmt, kind, 1, 9),
+                              finite(fmt, 0, nines, 0)))
+    await run_ops(dut, "test_residue_clean", ops, gap=(0, 0), others=0.5)
+
+
+class Fault:
+    """One bit of one flop of the multiplier, flipped once, in the first cycle
+    from `armed` on in which `when` holds for the unit's control state. The
+    product and fold residues are read in their compare cycles, so that a
+    test can show that the residue alone misses the fault."""
+
+    CONTROL = ("dmul_run", "dmul_count", "dmul_last", "dmul_fold")
+
+    def __init__(self, dut, path, bit, when, armed):
+        handle = dut
+        for name in path.split("."):
+            handle = getattr(handle, name)
+        self.handle = handle
+        self.path = path
+        self.bit = bit
+        self.when = when
+        self.armed = armed
+        self.cycle = None
+        self.control = {name: getattr(dut.u_dmul, name) for name in self.CONTROL}
+        self.res = dut.u_dmul.u_res
+        self.product_seen = None
+        self.field_seen = None
+
+    def state(self):
+        return {name: int(handle.value) for name, handle in self.control.items()}
+
+    def step(self, cycle):
+        if cycle < self.armed:
+            return
+        state = self.state()
+        if self.cycle is not None:
+            res = self.res
+            if int(res.res_last_q.value) and self.product_seen is None:
+                self.product_seen = int(res.res_product.value) == int(res.res_prod.value)
+            if int(res.res_sel_m_q.value) and self.field_seen is None:
+                self.field_seen = int(res.res_wide.value) == int(res.res_expect.value)
+            return
+        if self.when(state):
+            value = int(self.handle.value)
+            self.handle.value = value ^ (1 << self.bit)
+            self.cycle = cycle
+
+
+class FaultBench(Bench):
+    """Runs operations one after another, each with at most one fault, and
+    keeps the faults in order of their operations."""
+
+    def __init__(self, dut, rng):
+        super().__init__(dut, rng)
+        self.plan = []
+        self.fault = self
+
+    def step(self, cycle):
+        for fault in self.plan:
+            fault.step(cycle)
+
+
+def run_at(count):
+    return lambda state: state["dmul_run"] == 1 and state["dmul_count"] == count
+
+
+def fold_at(step):
+    return lambda state: (state["dmul_fold"] >> step) & 1 == 1
+
+
+def first_run(fmt):
+    return run_at(defs.LAT_DMUL34 - 4 - 6 if fmt == defs.FMT_D128 else 14)
+
+
+async def run_faults(dut, key, cases):
+    """cases: (op, path or None, bit, when, expected bits). Every operation
+    is followed by a clean one, whose check must stay low."""
+    rng = seeded(key + "/schedule", dut._log)
+    bench = FaultBench(dut, rng)
+    await bench.start()
+    ops = []
+    for op, path, bit, when, expected in cases:
+        op = dict(op, faulted=path is not None, expected=expected, fault=None)
+        ops.append(op)
+        if path is not None:
+            op["fault"] = (path, bit, when)
+        clean = dict(mul_op(op["fmt"], defs.RM_RNE, finite(op["fmt"], 0, 7, 0),
+                            finite(op["fmt"], 0, 8, 0)), expected=0, fault=None)
+        ops.append(clean)
+    t = bench.cycle + 2
+    for op in ops:
+        t += 2
+        k = K[op["opcode"], op["fmt"]]
+        bench.drive_e1[t + 1] = op
+        bench.drive_e4[t + k] = op
+        bench.valid_expected.add(t + k)
+        bench.checks[t + k + PIPE_TAIL] = op
+        op["valid"] = t + k
+        if op["fault"] is not None:
+            path, bit, when = op["fault"]
+            fault = Fault(dut, path, bit, when, t + 1)
+            op["probe"] = fault
+            bench.plan.append(fault)
+        t += k
+    await bench.run(key)
+    alarms = dict(bench.alarms)
+    problems = []
+    for op in ops:
+        got = alarms.pop(op["valid"] + 2, 0)
+        probe = op.get("probe")
+        if op["expected"] == CHK_PRODUCT:
+            # A product that the fault changed also leaves the fold's product
+            # field off its prediction
+            op["expected"] = CHK_DMUL | (CHK_DFMA if probe and probe.product_seen is False else 0)
+        where = f"{probe.path}[{probe.bit}]" if probe else "no fault"
+        if probe is not None and probe.cycle is None:
+            problems.append(f"{op['text']}: fault {where} never injected")
+        elif got != op["expected"]:
+            problems.append(f"{op['text']}: fault {where}, dmul_chk_e6 {got:02b}, "
+                            f"expected {op['expected']:02b}")
+        if probe is not None:
+            dut._log.info("fault %s at cycle %s: dmul_chk_e6 %s, product residue %s, "
+                          "fold residue %s", where, probe.cycle, format(got, "02b"),
+                          {None: "not compared", True: "agrees", False: "differs"}[
+                              probe.product_seen],
+                          {None: "not compared", True: "agrees", False: "differs"}[
+                              probe.field_seen])
+    for cycle, value in sorted(alarms.items()):
+        problems.append(f"dmul_chk_e6 {value:02b} in cycle {cycle}, which ends no operation")
+    for text in problems:
+        dut._log.error(text)
+    assert not problems, f"{len(problems)} injection results differ"
+    return ops
+
+
+def full_mul(rng, fmt):
+    p = FORMATS[fmt].digits
+    return mul_op(fmt, defs.RM_RNE, finite(fmt, 0, coef_of(rng, p), 0),
+                  finite(fmt, 1, coef_of(rng, p), 0))
+
+
+def overlap_fma(rng, fmt):
+    p = FORMATS[fmt].digits
+    return fma_finite(fmt, defs.RM_RNE, (0, coef_of(rng, p), 0), (0, coef_of(rng, p), 0),
+                      (rng.getrandbits(1), coef_of(rng, p), p), "overlap")
+
+
+MULTIPLES = ("dmul_x1", "dmul_x2", "dmul_x3", "dmul_x4", "dmul_x5", "dmul_x6", "dmul_x7",
+             "dmul_x8", "dmul_x9")
+
+
+@cocotb.test()
+async def test_residue_inject_product(dut):
+    """One bit of the accumulator, its saved carries, the low digits, every
+    multiple and the multiplier digits, flipped in the middle of the
+    iterations of a multiply and of an FMA in both formats. Each must raise
+    the DMUL bit in the operation's E6 cycle and nothing else."""
+    rng = seeded("test_residue_inject_product", dut._log)
+    cases = []
+    for fmt in (defs.FMT_D64, defs.FMT_D128):
+        mid = run_at(8 if fmt == defs.FMT_D64 else 20)
+        for make, expected in ((full_mul, CHK_DMUL), (overlap_fma, CHK_PRODUCT)):
+            for path, bit in (("dmul_acc_sum", 4 * 10 + 1), ("dmul_acc_carry", 5),
+                              ("dmul_low", 4 * 33), ("dmul_mplr", 4 * 30 + 2)):
+                cases.append((make(rng, fmt), f"u_dmul.{path}", bit, mid, expected))
+        for name in MULTIPLES:
+            cases.append((full_mul(rng, fmt), f"u_dmul.{name}", 4 * 3 + 1, mid, CHK_DMUL))
+        cases.append((overlap_fma(rng, fmt), "u_dmul.dmul_x7", 4 * 12, mid, CHK_PRODUCT))
+    await run_faults(dut, "test_residue_inject_product", cases)
+
+
+@cocotb.test()
+async def test_residue_inject_held(dut):
+    """Faults that the product residue cannot see. A multiplier whose digits
+    1 to 9 are ones and whose digit 0 (taken in the multiples cycle) is zero
+    uses the held 1x multiple nine times, so a flip in it changes the
+    product by a multiple of 9. A multiplicand of residue 0 hides a flip in
+    the multiplier digits. The held factor checks must raise DMUL while the
+    product residue agrees."""
+    cases = []
+    for fmt in (defs.FMT_D64, defs.FMT_D128):
+        mid = run_at(8 if fmt == defs.FMT_D64 else 20)
+        ones = mul_op(fmt, defs.RM_RNE, finite(fmt, 0, 123456789, 0),
+                      finite(fmt, 0, 1111111110, 0), "ones multiplier")
+        cases.append((ones, "u_dmul.dmul_x1", 4 * 2, first_run(fmt), CHK_DMUL))
+        cases.append((ones, "u_dmul.dmul_x1", 4 * 5 + 3, first_run(fmt), CHK_DMUL))
+        zero = mul_op(fmt, defs.RM_RNE, finite(fmt, 0, 181818, 0),
+                      finite(fmt, 1, 123456789012345, 0), "residue 0 multiplicand")
+        cases.append((zero, "u_dmul.dmul_mplr", 4 * 3 + 1, mid, CHK_DMUL))
+        fma_zero = fma_finite(fmt, defs.RM_RNE, (0, 909, 0), (0, 1234567, 0), (1, 55, 3),
+                              "residue 0 multiplicand")
+        cases.append((fma_zero, "u_dmul.dmul_mplr", 4 * 2, first_run(fmt), CHK_DMUL))
+    ops = await run_faults(dut, "test_residue_inject_held", cases)
+    blind = [op["text"] for op in ops if op.get("probe") and op["probe"].product_seen is not True]
+    assert not blind, f"the product residue already differs, so these prove nothing: {blind}"
+
+
+@cocotb.test()
+async def test_residue_inject_fold(dut):
+    """One bit of the product field, the registered digit sums, the
+    magnitude and the addend operand of the fold, and of the split register
+    of each carry tree. The carry case flips the generate of node 80 under
+    an addend of nines, which changes digit 81 from 9 to 0 without a carry
+    out, so the fold residue agrees and only the carry tree copy sees it."""
+    rng = seeded("test_residue_inject_fold", dut._log)
+    cases = []
+    for fmt in (defs.FMT_D64, defs.FMT_D128):
+        digit = 30 if fmt == defs.FMT_D64 else 40
+        cases.append((overlap_fma(rng, fmt), "u_dmul.u_fold.fold_x", 4 * digit, fold_at(0),
+                      CHK_DFMA))
+        cases.append((overlap_fma(rng, fmt), "u_dmul.u_fold.fold_raw", 4 * digit + 2,
+                      fold_at(1), CHK_DFMA))
+        cases.append((overlap_fma(rng, fmt), "u_dmul.u_fold.fold_mag", 4 * digit + 1,
+                      fold_at(2), CHK_DFMA))
+        cases.append((overlap_fma(rng, fmt), "u_dmul.fma_ystar", 4 * (digit + 20) + 3, fold_at(0),
+                      CHK_DFMA))
+    nines = 10**34 - 1
+    for path in ("u_dmul.u_fold.u_pfx.pfx_gen_reg", "u_dmul.u_fold.u_pfx_copy.pfx_gen_reg"):
+        op = fma_finite(defs.FMT_D128, defs.RM_RNE, (0, 0, 0), (0, 5, 0), (0, nines, 0),
+                        "nines addend")
+        cases.append((op, path, 80, fold_at(1), CHK_DFMA))
+    ops = await run_faults(dut, "test_residue_inject_fold", cases)
+    main = [op for op in ops if op.get("probe") and op["probe"].path.endswith("u_pfx.pfx_gen_reg")]
+    assert main and all(op["probe"].field_seen is True for op in main), \
+        "the carry node case must be one that the fold residue misses"
