@@ -232,6 +232,8 @@ cancellation, differences on both sides of zero and specials.
 ``test_residue_inject_product``, ``test_residue_inject_held`` and
 ``test_residue_inject_fold`` flip one bit of each covered group while an
 operation holds it and require the expected bits in that operation's E6
-cycle and nowhere else. The held-factor cases and the carry node case also
+cycle and nowhere else. ``test_residue_inject_cancel`` flushes operations
+with such a fault in their E4 or E5 cycle and requires no bit at all. The
+held-factor cases and the carry node case also
 require that the product or fold residue alone agrees, so that they show
 what only the held-factor check or the tree copy can see.

@@ -1328,8 +1328,10 @@ async def run_faults(dut, key, cases):
     bench = FaultBench(dut, rng)
     await bench.start()
     ops = []
-    for op, path, bit, when, expected in cases:
-        op = dict(op, faulted=path is not None, expected=expected, fault=None)
+    for case in cases:
+        op, path, bit, when, expected = case[:5]
+        op = dict(op, faulted=path is not None, expected=expected, fault=None,
+                  cancel=case[5] if len(case) > 5 else None)
         ops.append(op)
         if path is not None:
             op["fault"] = (path, bit, when)
@@ -1345,6 +1347,8 @@ async def run_faults(dut, key, cases):
         bench.valid_expected.add(t + k)
         bench.checks[t + k + PIPE_TAIL] = op
         op["valid"] = t + k
+        if op.get("cancel") is not None:
+            bench.flushes.add(t + k + op["cancel"])
         if op["fault"] is not None:
             path, bit, when = op["fault"]
             fault = Fault(dut, path, bit, when, t + 1)
@@ -1472,3 +1476,19 @@ async def test_residue_inject_fold(dut):
     main = [op for op in ops if op.get("probe") and op["probe"].path.endswith("u_pfx.pfx_gen_reg")]
     assert main and all(op["probe"].field_seen is True for op in main), \
         "the carry node case must be one that the fold residue misses"
+
+
+@cocotb.test()
+async def test_residue_inject_cancel(dut):
+    """A fault that the checks find, in an operation that a flush cancels in
+    its E4 or E5 cycle, must leave dmul_chk_e6 low, and the next operation
+    must come out clean."""
+    rng = seeded("test_residue_inject_cancel", dut._log)
+    cases = []
+    for fmt in (defs.FMT_D64, defs.FMT_D128):
+        mid = run_at(8 if fmt == defs.FMT_D64 else 20)
+        for cancel in (0, 1):
+            cases.append((full_mul(rng, fmt), "u_dmul.dmul_acc_sum", 4 * 10 + 1, mid, 0, cancel))
+            cases.append((overlap_fma(rng, fmt), "u_dmul.u_fold.fold_mag", 4 * 30 + 1,
+                          fold_at(2), 0, cancel))
+    await run_faults(dut, "test_residue_inject_cancel", cases)

@@ -224,8 +224,11 @@ and the wall time of each run with 2 threads. The runs of `rdq_dmul`,
 `rdq_div` and `rdq_iss` (its eleven parts and the whole unit) were made on
 this tree's RTL, the others on the RTL with the radix conversions, whose
 units are unchanged here. The ten unchanged parts of `rdq_iss` gave the same
-figures in both runs. `rdq_dmul` stays under 40,000 cells with the fused
-multiply-add and runs whole.
+figures in both runs. `rdq_dmul` was run again with its residue checks
+(`doc/checks/rdq_dmul.rst`), which take it from 36,332 to 44,064 synthesis
+cells, past 40,000. It still ran whole and passed, and whether it runs as
+parts is open. Its equivalence run (`make pnr-equiv`) was not repeated on
+this RTL.
 
 | Run              | Synthesis cells | Routed cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Result | Wall time (s) |
 |------------------|-----------------|--------------|------------|----------|---------|----------|---------|-----|----------|--------|---------------|
@@ -250,7 +253,7 @@ multiply-add and runs whole.
 | rdq_bmul_fma     | 16,119          | 17,319       | 2,112.0    | 23.4     | 27.4    | 51.7     | 13.9    | 0   | 0        | pass   | 92            |
 | rdq_bmul_cvt     | 5,029           | 5,484        | 592.4      | 193.3    | 43.9    | 1,046.7  | 17.3    | 0   | 0        | pass   | 42            |
 | rdq_bmul_xcv     | 27,352          | 29,262       | 3,578.3    | 26.3     | 26.3    | 55.2     | 14.5    | 0   | 0        | pass   | 116           |
-| rdq_dmul         | 36,332          | 39,113       | 5,193.3    | 435.8    | 33.7    | 515.8    | 9.3     | 0   | 0        | pass   | 124           |
+| rdq_dmul         | 44,064          | 48,024       | 6,270.6    | 159.7    | 36.4    | 493.0    | 9.7     | 0   | 0        | pass   | 342           |
 | rdq_div          | 28,364          | 30,660       | 3,815.4    | 137.6    | 35.1    | 403.8    | 12.7    | 0   | 0        | pass   | 138           |
 | rdq_iss, whole   | 41,582          | 46,999       | 6,611.3    | 118.7    | 32.0    | 208.4    | 9.8     | 0   | 0        | pass   | 195           |
 | rdq_bmul, whole  | 56,067          | 60,668       | 7,372.7    | 257.2    | 40.0    | 463.0    | 12.3    | 0   | 0        | pass   | 219           |
@@ -269,8 +272,9 @@ Timing and layout:
   `ctl_host_e2[24]` to its output), `rdq_add` (9.9 ps, from
   `u_e5.add_hc_e6[92]` to the output `add_h0_e6[92]`), the whole-`rdq_iss`
   check (9.8 ps, from `u_ctl.ctl_arith_q[1]` to `u_ctl.ctl_arith_q[2]`) and
-  `rdq_dmul` (9.3 ps, from `u_fma.fma_eclamp[3]` to `u_fma.fma_efield[3]`,
-  in the fused multiply-add's placement).
+  `rdq_dmul` (9.7 ps, from `u_fma.fma_pref[8]` to the hand-over flop
+  `dmul_pref_e4[8]`; 9.3 ps before the residue checks, from
+  `u_fma.fma_eclamp[3]` to `u_fma.fma_efield[3]`).
 - Before buffer repair the full design misses the clock by 165.6 ps
   (`make synth` on the RTL with decimal FMA and square root, 228,934 cells,
   total -19,059.4 ps over 279 endpoints), from `u_bmul.bmul_take_e2` to
@@ -307,6 +311,10 @@ Timing and layout:
 
 Design:
 
+- The residue checks of the decimal multiplier (`doc/checks/rdq_dmul.rst`)
+  drive `dmul_chk_e6`, which `rdq_top` leaves unconnected until the issue
+  unit takes the engine checks. The second carry tree of the FMA fold,
+  which the checks compare with the first, costs about 1,800 cells.
 - The decimal integer conversions use their own iterative datapath in
   `rdq_bmul`, not the Booth array that the requirements name for them.
 - The binary multiplier's carry-save compression is 133 bits wide, not the
