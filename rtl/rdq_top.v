@@ -169,8 +169,7 @@ module rdq_top (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Residue check results
-  // The engines and the adder do not yet report their checks.
-  wire [RDQ_CHK_W-1:0] eng_chk_e6 = {RDQ_CHK_W{1'b0}};
+  wire [RDQ_CHK_W-1:0] eng_chk_e6;
   wire add_chk_e8 = 1'b0;
 
   // Engine control
@@ -260,10 +259,7 @@ module rdq_top (
   wire [RDQ_COEF_W-1:0] dmul_spec_pay_e4;
   wire [RDQ_FLAG_W-1:0] dmul_spec_flags_e4;
 
-  // Residue check result, read by the issue unit once it takes engine checks
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] dmul_chk_e6;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   wire div_valid_e4;
   wire [RDQ_WIN_W-1:0] div_sum_e4;
@@ -310,6 +306,13 @@ module rdq_top (
   wire [RDQ_FLAG_W-1:0] mul_spec_flags_e4 = ({RDQ_FLAG_W{bmul_valid_e4}} & bmul_spec_flags_e4) |
       ({RDQ_FLAG_W{dmul_valid_e4}} & dmul_spec_flags_e4) |
       ({RDQ_FLAG_W{div_valid_e4}} & div_spec_flags_e4);
+
+  // Engine checks of the operation in E6, one engine per E4 slot
+  assign eng_chk_e6[RDQ_CHK_ADD] = 1'b0;
+  assign eng_chk_e6[RDQ_CHK_BCVT:RDQ_CHK_BMUL] = 3'b000;
+  assign eng_chk_e6[RDQ_CHK_DFMA:RDQ_CHK_DMUL] = dmul_chk_e6;
+  assign eng_chk_e6[RDQ_CHK_BDIV:RDQ_CHK_DDIV] = 2'b00;
+  assign eng_chk_e6[RDQ_CHK_STORE] = 1'b0;
 
   // --------------------------------------------------------------------------
   // Issue and retirement
