@@ -27,6 +27,7 @@ module rdq_rf_lq (
     ldq_wb_valid,
     ldq_wb_index,
     ldq_wb_data,
+    ldq_wb_par,
     ldq_wb_error
 );
 
@@ -66,6 +67,7 @@ module rdq_rf_lq (
   output reg ldq_wb_valid;
   output reg [RDQ_CB_IDX_W-1:0] ldq_wb_index;
   output reg [RDQ_DATA_W-1:0] ldq_wb_data;
+  output reg [RDQ_PAR_W-1:0] ldq_wb_par;
   output reg ldq_wb_error;
 
   // --------------------------------------------------------------------------
@@ -215,15 +217,24 @@ module rdq_rf_lq (
   // --------------------------------------------------------------------------
   // The tag is looked up as the response arrives, so the completion buffer
   // write and its forwarding start from flops.
+  // Parity is formed here from the cleared bytes, so a word above the access
+  // size is 0 with parity 0.
   wire [RDQ_MSIZE_W-1:0] rsp_size = lq_size_all[mrsp_tag*RDQ_MSIZE_W+:RDQ_MSIZE_W];
-  reg  [ RDQ_DATA_W-1:0] rsp_mask;
+  reg [RDQ_PAR_W-1:0] rsp_words;
+  reg [RDQ_DATA_W-1:0] rsp_mask;
+  reg [RDQ_PAR_W-1:0] rsp_par;
+  integer word;
 
   always @* begin
     case (rsp_size)
-      RDQ_MSIZE_4: rsp_mask = {{(RDQ_DATA_W - 32) {1'b0}}, {32{1'b1}}};
-      RDQ_MSIZE_8: rsp_mask = {{(RDQ_DATA_W - 64) {1'b0}}, {64{1'b1}}};
-      default:     rsp_mask = {RDQ_DATA_W{1'b1}};
+      RDQ_MSIZE_4: rsp_words = 4'b0001;
+      RDQ_MSIZE_8: rsp_words = 4'b0011;
+      default:     rsp_words = 4'b1111;
     endcase
+    for (word = 0; word < RDQ_PAR_W; word = word + 1) begin
+      rsp_mask[word*RDQ_WORD_W+:RDQ_WORD_W] = {RDQ_WORD_W{rsp_words[word]}};
+      rsp_par[word] = rsp_words[word] && (^mrsp_data[word*RDQ_WORD_W+:RDQ_WORD_W]);
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -243,6 +254,7 @@ module rdq_rf_lq (
   always @(posedge clk) begin
     if (rsp_hit) begin
       ldq_wb_data <= mrsp_data & rsp_mask;
+      ldq_wb_par  <= rsp_par;
     end
   end
 

@@ -14,21 +14,24 @@ module rdq_rf_mem (
     iss_st_size,
     iss_st_commit,
     iss_st_data,
+    iss_st_par,
     iss_flush,
     rf_lq_full,
     rf_sq_full,
     ldq_wb_valid,
     ldq_wb_index,
     ldq_wb_data,
+    ldq_wb_par,
     ldq_wb_error,
     rf_st_accept,
+    rf_st_error,
     mreq_valid,
     mreq_ready,
     mreq_write,
     mreq_size,
     mreq_addr,
     mreq_tag,
-    mreq_wdata,
+    mreq_wdata_out,
     mrsp_valid,
     mrsp_tag,
     mrsp_data,
@@ -53,6 +56,7 @@ module rdq_rf_mem (
   input wire [RDQ_MSIZE_W-1:0] iss_st_size;
   input wire iss_st_commit;
   input wire [RDQ_DATA_W-1:0] iss_st_data;
+  input wire [RDQ_PAR_W-1:0] iss_st_par;
   input wire iss_flush;
   output wire rf_lq_full;
   output wire rf_sq_full;
@@ -61,8 +65,10 @@ module rdq_rf_mem (
   output wire ldq_wb_valid;
   output wire [RDQ_CB_IDX_W-1:0] ldq_wb_index;
   output wire [RDQ_DATA_W-1:0] ldq_wb_data;
+  output wire [RDQ_PAR_W-1:0] ldq_wb_par;
   output wire ldq_wb_error;
   output wire rf_st_accept;
+  output wire rf_st_error;
 
   // L1 request port
   output reg mreq_valid;
@@ -71,7 +77,7 @@ module rdq_rf_mem (
   output reg [RDQ_MSIZE_W-1:0] mreq_size;
   output reg [RDQ_ADDR_W-1:0] mreq_addr;
   output reg [RDQ_MTAG_W-1:0] mreq_tag;
-  output reg [RDQ_DATA_W-1:0] mreq_wdata;
+  output wire [RDQ_DATA_W-1:0] mreq_wdata_out;
 
   // L1 response port
   input wire mrsp_valid;
@@ -86,6 +92,11 @@ module rdq_rf_mem (
   wire [  RDQ_ADDR_W-1:0] sq_send_addr;
   wire [ RDQ_MSIZE_W-1:0] sq_send_size;
   wire [  RDQ_DATA_W-1:0] sq_send_data;
+  wire [   RDQ_PAR_W-1:0] sq_send_par;
+  wire                    sq_send_bad;
+  wire                    sq_drop;
+  wire [  RDQ_DATA_W-1:0] sq_head_data;
+  wire [   RDQ_PAR_W-1:0] sq_head_par;
   wire                    lq_req_valid;
   wire [  RDQ_MTAG_W-1:0] lq_req_tag;
   wire [  RDQ_ADDR_W-1:0] lq_req_addr;
@@ -96,17 +107,21 @@ module rdq_rf_mem (
   wire                    mreq_accept = mreq_valid && mreq_ready;
   wire                    mreq_open = !mreq_valid || mreq_ready;
   wire                    mreq_load_accept = mreq_accept && !mreq_write;
+  wire                    mreq_store_accept = mreq_accept && mreq_write;
 
-  // Committed stores go ahead of loads
-  wire                    mreq_take_store = mreq_open && sq_send_valid;
+  // Committed stores go ahead of loads. A store that fails its data check
+  // is never taken, and loads wait behind it until it is dropped.
+  wire                    sq_offer = sq_send_valid && !sq_send_bad;
+  wire                    mreq_take_store = mreq_open && sq_offer;
   wire                    mreq_take_load = mreq_open && !sq_send_valid && lq_req_valid;
-
-  assign rf_st_accept = mreq_accept && mreq_write;
 
   // --------------------------------------------------------------------------
   // Request register
   // --------------------------------------------------------------------------
   // Every request field is a flop and changes only when the port is open.
+  reg  [  RDQ_DATA_W-1:0] mreq_wdata;
+  reg  [   RDQ_PAR_W-1:0] mreq_wpar;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mreq_valid <= 1'b0;
@@ -114,12 +129,12 @@ module rdq_rf_mem (
       mreq_size  <= RDQ_MSIZE_4;
       mreq_tag   <= {RDQ_MTAG_W{1'b0}};
     end else if (mreq_open) begin
-      mreq_valid <= sq_send_valid || lq_req_valid;
-      if (sq_send_valid) begin
+      mreq_valid <= mreq_take_store || mreq_take_load;
+      if (mreq_take_store) begin
         mreq_write <= 1'b1;
         mreq_size  <= sq_send_size;
         mreq_tag   <= {RDQ_MTAG_W{1'b0}};
-      end else if (lq_req_valid) begin
+      end else if (mreq_take_load) begin
         mreq_write <= 1'b0;
         mreq_size  <= lq_req_size;
         mreq_tag   <= lq_req_tag;
@@ -128,16 +143,52 @@ module rdq_rf_mem (
   end
 
   always @(posedge clk) begin
-    if (mreq_open) begin
-      if (sq_send_valid) begin
-        mreq_addr  <= sq_send_addr;
-        mreq_wdata <= sq_send_data;
-      end else if (lq_req_valid) begin
-        mreq_addr  <= lq_req_addr;
-        mreq_wdata <= {RDQ_DATA_W{1'b0}};
-      end
+    if (mreq_take_store) begin
+      mreq_addr  <= sq_send_addr;
+      mreq_wdata <= sq_send_data;
+      mreq_wpar  <= sq_send_par;
+    end else if (mreq_take_load) begin
+      mreq_addr  <= lq_req_addr;
+      mreq_wdata <= {RDQ_DATA_W{1'b0}};
+      mreq_wpar  <= {RDQ_PAR_W{1'b0}};
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Write data select
+  // --------------------------------------------------------------------------
+  // An offered store cannot be withdrawn, so its data is held twice, in the
+  // request register and in its store queue entry. Each word is driven from
+  // the request register unless only the store queue copy has good parity.
+  // The select is formed from flops alone and is idle for loads.
+  wire                     mreq_store_offered = mreq_valid && mreq_write;
+  reg     [ RDQ_PAR_W-1:0] mreq_word_swap;
+  reg     [ RDQ_PAR_W-1:0] mreq_word_lost;
+  reg     [RDQ_DATA_W-1:0] mreq_wdata_pick;
+  integer                  word;
+
+  always @* begin
+    for (word = 0; word < RDQ_PAR_W; word = word + 1) begin
+      mreq_word_swap[word] = mreq_store_offered &&
+          (^{mreq_wdata[word*RDQ_WORD_W+:RDQ_WORD_W], mreq_wpar[word]}) &&
+          !(^{sq_head_data[word*RDQ_WORD_W+:RDQ_WORD_W], sq_head_par[word]});
+      mreq_word_lost[word] = mreq_store_offered &&
+          (^{mreq_wdata[word*RDQ_WORD_W+:RDQ_WORD_W], mreq_wpar[word]}) &&
+          (^{sq_head_data[word*RDQ_WORD_W+:RDQ_WORD_W], sq_head_par[word]});
+      mreq_wdata_pick[word*RDQ_WORD_W+:RDQ_WORD_W] = mreq_word_swap[word] ?
+          sq_head_data[word*RDQ_WORD_W+:RDQ_WORD_W] : mreq_wdata[word*RDQ_WORD_W+:RDQ_WORD_W];
+    end
+  end
+
+  assign mreq_wdata_out = mreq_wdata_pick;
+
+  // --------------------------------------------------------------------------
+  // Store leave
+  // --------------------------------------------------------------------------
+  // A store leaves when the L1 accepts it or when it is dropped, never both in
+  // one cycle, because a store is dropped only when none is offered.
+  assign rf_st_accept = mreq_store_accept || sq_drop;
+  assign rf_st_error = sq_drop || (mreq_store_accept && (|mreq_word_lost));
 
   // --------------------------------------------------------------------------
   // Store queue
@@ -150,6 +201,7 @@ module rdq_rf_mem (
       .iss_st_size  (iss_st_size),
       .iss_st_commit(iss_st_commit),
       .iss_st_data  (iss_st_data),
+      .iss_st_par   (iss_st_par),
       .iss_flush    (iss_flush),
       .rf_sq_full   (rf_sq_full),
       .sq_probe_addr(iss_ld_addr[RDQ_ADDR_W-1:MEM_WORD_LO]),
@@ -160,6 +212,11 @@ module rdq_rf_mem (
       .sq_send_addr (sq_send_addr),
       .sq_send_size (sq_send_size),
       .sq_send_data (sq_send_data),
+      .sq_send_par  (sq_send_par),
+      .sq_send_bad  (sq_send_bad),
+      .sq_drop      (sq_drop),
+      .sq_head_data (sq_head_data),
+      .sq_head_par  (sq_head_par),
       .sq_take      (mreq_take_store),
       .sq_accept    (rf_st_accept)
   );
@@ -192,6 +249,7 @@ module rdq_rf_mem (
       .ldq_wb_valid (ldq_wb_valid),
       .ldq_wb_index (ldq_wb_index),
       .ldq_wb_data  (ldq_wb_data),
+      .ldq_wb_par   (ldq_wb_par),
       .ldq_wb_error (ldq_wb_error)
   );
 

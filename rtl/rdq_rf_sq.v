@@ -10,6 +10,7 @@ module rdq_rf_sq (
     iss_st_size,
     iss_st_commit,
     iss_st_data,
+    iss_st_par,
     iss_flush,
     rf_sq_full,
     sq_probe_addr,
@@ -20,6 +21,11 @@ module rdq_rf_sq (
     sq_send_addr,
     sq_send_size,
     sq_send_data,
+    sq_send_par,
+    sq_send_bad,
+    sq_drop,
+    sq_head_data,
+    sq_head_par,
     sq_take,
     sq_accept
 );
@@ -42,6 +48,7 @@ module rdq_rf_sq (
   input wire [RDQ_MSIZE_W-1:0] iss_st_size;
   input wire iss_st_commit;
   input wire [RDQ_DATA_W-1:0] iss_st_data;
+  input wire [RDQ_PAR_W-1:0] iss_st_par;
   input wire iss_flush;
   output wire rf_sq_full;
 
@@ -56,6 +63,15 @@ module rdq_rf_sq (
   output wire [RDQ_ADDR_W-1:0] sq_send_addr;
   output wire [RDQ_MSIZE_W-1:0] sq_send_size;
   output wire [RDQ_DATA_W-1:0] sq_send_data;
+  output wire [RDQ_PAR_W-1:0] sq_send_par;
+  output wire sq_send_bad;
+  output wire sq_drop;
+
+  // Oldest store, the held copy of an offered one
+  output wire [RDQ_DATA_W-1:0] sq_head_data;
+  output wire [RDQ_PAR_W-1:0] sq_head_par;
+
+  // Taken into the request register, and left the queue
   input wire sq_take;
   input wire sq_accept;
 
@@ -63,7 +79,9 @@ module rdq_rf_sq (
   // Pointers
   // --------------------------------------------------------------------------
   // Entries from head to send are offered at the port, send to commit are
-  // committed and waiting, and commit to tail are not committed yet.
+  // committed and waiting, and commit to tail are not committed yet. A store
+  // that fails its data check at send is dropped once it is the oldest, and
+  // then moves send and head together.
   reg  [SQ_PTR_W-1:0] sq_head_q;
   reg  [SQ_PTR_W-1:0] sq_send_q;
   reg  [SQ_PTR_W-1:0] sq_commit_q;
@@ -82,7 +100,7 @@ module rdq_rf_sq (
       if (sq_accept) begin
         sq_head_q <= sq_head_q + 1'b1;
       end
-      if (sq_take) begin
+      if (sq_take || sq_drop) begin
         sq_send_q <= sq_send_q + 1'b1;
       end
       sq_commit_q <= sq_commit_next;
@@ -98,6 +116,7 @@ module rdq_rf_sq (
 
   assign rf_sq_full    = ((sq_tail_q ^ sq_head_q) == SQ_PTR_FULL);
   assign sq_send_valid = (sq_send_q != sq_commit_q);
+  assign sq_drop       = sq_send_valid && sq_send_bad && (sq_send_q == sq_head_q);
 
   wire [RDQ_SQ_IDX_W-1:0] sq_head_index = sq_head_q[RDQ_SQ_IDX_W-1:0];
   wire [RDQ_SQ_IDX_W-1:0] sq_send_index = sq_send_q[RDQ_SQ_IDX_W-1:0];
@@ -126,6 +145,7 @@ module rdq_rf_sq (
   wire [ RDQ_SQ_DEPTH*RDQ_ADDR_W-1:0] sq_addr_all;
   wire [RDQ_SQ_DEPTH*RDQ_MSIZE_W-1:0] sq_size_all;
   wire [ RDQ_SQ_DEPTH*RDQ_DATA_W-1:0] sq_data_all;
+  wire [  RDQ_SQ_DEPTH*RDQ_PAR_W-1:0] sq_par_all;
 
   genvar entry;
   generate
@@ -135,6 +155,7 @@ module rdq_rf_sq (
       reg  [ RDQ_ADDR_W-1:0] addr_q;
       reg  [RDQ_MSIZE_W-1:0] size_q;
       reg  [ RDQ_DATA_W-1:0] data_q;
+      reg  [  RDQ_PAR_W-1:0] par_q;
       reg  [            1:0] words;
 
       wire                   alloc_hit = sq_alloc && (sq_tail_index == entry);
@@ -166,6 +187,7 @@ module rdq_rf_sq (
         end
         if (commit_hit) begin
           data_q <= iss_st_data;
+          par_q  <= iss_st_par;
         end
       end
 
@@ -187,25 +209,71 @@ module rdq_rf_sq (
       assign sq_addr_all[entry*RDQ_ADDR_W+:RDQ_ADDR_W] = addr_q;
       assign sq_size_all[entry*RDQ_MSIZE_W+:RDQ_MSIZE_W] = size_q;
       assign sq_data_all[entry*RDQ_DATA_W+:RDQ_DATA_W] = data_q;
+      assign sq_par_all[entry*RDQ_PAR_W+:RDQ_PAR_W] = par_q;
     end
   endgenerate
 
   // --------------------------------------------------------------------------
   // Send entry
   // --------------------------------------------------------------------------
-  reg [RDQ_DATA_W-1:0] sq_send_mask;
+  // Words above the access size leave as 0 with parity 0.
+  wire [ RDQ_PAR_W-1:0] sq_send_words;
+  wire [RDQ_DATA_W-1:0] sq_send_mask;
+  wire [RDQ_DATA_W-1:0] sq_send_raw = sq_data_all[sq_send_index*RDQ_DATA_W+:RDQ_DATA_W];
+  wire [ RDQ_PAR_W-1:0] sq_send_raw_par = sq_par_all[sq_send_index*RDQ_PAR_W+:RDQ_PAR_W];
 
-  assign sq_send_addr = sq_addr_all[sq_send_index*RDQ_ADDR_W+:RDQ_ADDR_W];
-  assign sq_send_size = sq_size_all[sq_send_index*RDQ_MSIZE_W+:RDQ_MSIZE_W];
+  assign sq_send_addr  = sq_addr_all[sq_send_index*RDQ_ADDR_W+:RDQ_ADDR_W];
+  assign sq_send_size  = sq_size_all[sq_send_index*RDQ_MSIZE_W+:RDQ_MSIZE_W];
+  assign sq_send_words = sq_word_enable(sq_send_size);
+  assign sq_send_mask  = sq_data_mask(sq_send_words);
+  assign sq_send_data  = sq_send_raw & sq_send_mask;
+  assign sq_send_par   = sq_send_raw_par & sq_send_words;
+  assign sq_send_bad   = |(sq_parity(sq_send_data) ^ sq_send_par);
 
-  always @* begin
-    case (sq_send_size)
-      RDQ_MSIZE_4: sq_send_mask = {{(RDQ_DATA_W - 32) {1'b0}}, {32{1'b1}}};
-      RDQ_MSIZE_8: sq_send_mask = {{(RDQ_DATA_W - 64) {1'b0}}, {64{1'b1}}};
-      default:     sq_send_mask = {RDQ_DATA_W{1'b1}};
-    endcase
-  end
+  // --------------------------------------------------------------------------
+  // Head entry
+  // --------------------------------------------------------------------------
+  wire [RDQ_PAR_W-1:0] sq_head_words = sq_word_enable(
+      sq_size_all[sq_head_index*RDQ_MSIZE_W+:RDQ_MSIZE_W]
+  );
 
-  assign sq_send_data = sq_data_all[sq_send_index*RDQ_DATA_W+:RDQ_DATA_W] & sq_send_mask;
+  assign sq_head_data = sq_data_all[sq_head_index*RDQ_DATA_W+:RDQ_DATA_W] & sq_data_mask(
+      sq_head_words
+  );
+  assign sq_head_par = sq_par_all[sq_head_index*RDQ_PAR_W+:RDQ_PAR_W] & sq_head_words;
+
+  // --------------------------------------------------------------------------
+  // Word helpers
+  // --------------------------------------------------------------------------
+  function automatic [RDQ_PAR_W-1:0] sq_word_enable;
+    input [RDQ_MSIZE_W-1:0] size;
+    begin
+      case (size)
+        RDQ_MSIZE_4: sq_word_enable = 4'b0001;
+        RDQ_MSIZE_8: sq_word_enable = 4'b0011;
+        default:     sq_word_enable = 4'b1111;
+      endcase
+    end
+  endfunction
+
+  function automatic [RDQ_DATA_W-1:0] sq_data_mask;
+    input [RDQ_PAR_W-1:0] words;
+    integer word;
+    begin
+      for (word = 0; word < RDQ_PAR_W; word = word + 1) begin
+        sq_data_mask[word*RDQ_WORD_W+:RDQ_WORD_W] = {RDQ_WORD_W{words[word]}};
+      end
+    end
+  endfunction
+
+  function automatic [RDQ_PAR_W-1:0] sq_parity;
+    input [RDQ_DATA_W-1:0] data;
+    integer word;
+    begin
+      for (word = 0; word < RDQ_PAR_W; word = word + 1) begin
+        sq_parity[word] = ^data[word*RDQ_WORD_W+:RDQ_WORD_W];
+      end
+    end
+  endfunction
 
 endmodule

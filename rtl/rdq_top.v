@@ -152,6 +152,14 @@ module rdq_top (
   wire rf_wen1;
   wire [RDQ_REG_W-1:0] rf_waddr1;
   wire [RDQ_DATA_W-1:0] rf_wdata1;
+  wire [RDQ_PAR_W-1:0] rf_wpar0;
+  wire [RDQ_PAR_W-1:0] rf_wpar1;
+  // Read parity reaches the operand check once rdq_iss takes it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RDQ_PAR_W-1:0] rf_rpar0;
+  wire [RDQ_PAR_W-1:0] rf_rpar1;
+  wire [RDQ_PAR_W-1:0] rf_rpar2;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Engine control
   wire [RDQ_HOST_W-1:0] iss_host_e2;
@@ -180,6 +188,12 @@ module rdq_top (
   wire [RDQ_CB_IDX_W-1:0] ldq_wb_index;
   wire [RDQ_DATA_W-1:0] ldq_wb_data;
   wire ldq_wb_error;
+  wire [RDQ_PAR_W-1:0] iss_st_par;
+  // Load parity and the deferred store error reach rdq_iss once it takes them.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RDQ_PAR_W-1:0] ldq_wb_par;
+  wire rf_st_error;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // E8 result
   wire [RDQ_DATA_W-1:0] pak_data_e8;
@@ -386,6 +400,18 @@ module rdq_top (
   // --------------------------------------------------------------------------
   // Register file and memory queues
   // --------------------------------------------------------------------------
+  // Write and store parity
+  // rdq_iss drives no parity yet, so it is formed here from the data it
+  // drives. These ties go once rdq_iss has the ports.
+  genvar par_word;
+  generate
+    for (par_word = 0; par_word < RDQ_PAR_W; par_word = par_word + 1) begin : gen_par_tie
+      assign rf_wpar0[par_word]   = ^rf_wdata0[par_word*RDQ_WORD_W+:RDQ_WORD_W];
+      assign rf_wpar1[par_word]   = ^rf_wdata1[par_word*RDQ_WORD_W+:RDQ_WORD_W];
+      assign iss_st_par[par_word] = ^iss_st_data[par_word*RDQ_WORD_W+:RDQ_WORD_W];
+    end
+  endgenerate
+
   rdq_rf u_rf (
       .clk          (clk),
       .rst_n        (rst_sync_n),
@@ -395,12 +421,17 @@ module rdq_top (
       .rf_rdata0    (rf_rdata0),
       .rf_rdata1    (rf_rdata1),
       .rf_rdata2    (rf_rdata2),
+      .rf_rpar0     (rf_rpar0),
+      .rf_rpar1     (rf_rpar1),
+      .rf_rpar2     (rf_rpar2),
       .rf_wen0      (rf_wen0),
       .rf_waddr0    (rf_waddr0),
       .rf_wdata0    (rf_wdata0),
+      .rf_wpar0     (rf_wpar0),
       .rf_wen1      (rf_wen1),
       .rf_waddr1    (rf_waddr1),
       .rf_wdata1    (rf_wdata1),
+      .rf_wpar1     (rf_wpar1),
       .iss_ld_alloc (iss_ld_alloc),
       .iss_ld_index (iss_ld_index),
       .iss_ld_addr  (iss_ld_addr),
@@ -410,14 +441,17 @@ module rdq_top (
       .iss_st_size  (iss_st_size),
       .iss_st_commit(iss_st_commit),
       .iss_st_data  (iss_st_data),
+      .iss_st_par   (iss_st_par),
       .iss_flush    (iss_flush),
       .rf_lq_full   (rf_lq_full),
       .rf_sq_full   (rf_sq_full),
       .ldq_wb_valid (ldq_wb_valid),
       .ldq_wb_index (ldq_wb_index),
       .ldq_wb_data  (ldq_wb_data),
+      .ldq_wb_par   (ldq_wb_par),
       .ldq_wb_error (ldq_wb_error),
       .rf_st_accept (rf_st_accept),
+      .rf_st_error  (rf_st_error),
       .mreq_valid   (mreq_valid),
       .mreq_ready   (mreq_ready),
       .mreq_write   (mreq_write),

@@ -134,11 +134,11 @@ set port_budgets {
         "reset synchronizer flop"
     rdq_rf  in  {logic 750}  {rf_raddr*}
         "IS issue decision and source select"
-    rdq_rf  in  {logic 650}  {rf_wen0 rf_waddr0 rf_wdata0}
+    rdq_rf  in  {logic 650}  {rf_wen0 rf_waddr0 rf_wdata0 rf_wpar0}
         "commit select at the completion buffer head"
     rdq_rf  in  {logic 350}  {rf_wen1 rf_waddr1}
         "divide engine write-back select"
-    rdq_rf  in  {logic 1750} {rf_wdata1}
+    rdq_rf  in  {logic 1750} {rf_wdata1 rf_wpar1}
         "E8 pack of the divide result, passed through the issue unit"
     rdq_rf  in  {logic 950}  {iss_ld_* iss_st_*}
         "IS issue decision and commit of the issue unit"
@@ -146,12 +146,14 @@ set port_budgets {
         "trap decision at the completion buffer head"
     rdq_rf  out {block}      {mreq_*}
         "memory interface of the block"
-    rdq_rf  out {logic 200}  {rf_rdata*}
+    rdq_rf  out {logic 200}  {rf_rdata* rf_rpar*}
         "operand forwarding into the E1 flops"
     rdq_rf  out {logic 850}  {rf_lq_full rf_sq_full}
         "IS issue decision"
     rdq_rf  out {logic 250}  {rf_st_accept}
         "report queue placeholder completion"
+    rdq_rf  out {logic 700}  {rf_st_error}
+        "deferred error, taken into the trap decision at the completion buffer head"
     rdq_rf  out {logic 900}  {ldq_wb_*}
         "load write-back and forwarding into IS"
 

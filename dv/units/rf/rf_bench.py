@@ -18,6 +18,19 @@ def size_mask(size):
     return (1 << (8 * SIZE_BYTES[size])) - 1
 
 
+# Even parity, one bit per 32-bit word, word 0 lowest
+WORDS = 4
+
+
+def parity(data):
+    return sum((bin((data >> (32 * word)) & 0xFFFF_FFFF).count("1") & 1) << word
+               for word in range(WORDS))
+
+
+def word_mask(size):
+    return (1 << (SIZE_BYTES[size] // 4)) - 1
+
+
 def overlaps(addr, size, other_addr, other_size):
     return addr < other_addr + SIZE_BYTES[other_size] and other_addr < addr + SIZE_BYTES[size]
 
@@ -60,6 +73,15 @@ class Op:
     accepted:  int = -1
     dropped:   int = -1
     blockers:  list = field(default_factory=list)
+    # Parity faults: bits inverted in the committed parity, a fault put into
+    # the queue entry after commit, and both copies of a word lost at the L1
+    par_flip:  int = 0
+    corrupt:   bool = False
+    lost:      bool = False
+    left_bad:  int = -1
+
+    def fails_check(self):
+        return self.corrupt or bool(self.par_flip & word_mask(self.size))
 
 
 @dataclass
@@ -101,6 +123,11 @@ class Bench:
         self.respond = True
         self.ready_override = None
 
+        # Issue model reaction to a store that fails its data check: a trap
+        # in the same cycle, as the issue unit takes it
+        self.flush_on_store_error = True
+        self.hooks = []
+
         # Issue model state
         self.seq = 0
         self.cb = []
@@ -111,6 +138,8 @@ class Bench:
         self.maybe_dropped = []
         self.memory = {}
         self.flush_now = False
+        self.flush_pending = False
+        self.accepted_store = None
 
         # L1 model state
         self.l1_memory = {}
@@ -126,6 +155,8 @@ class Bench:
         self.flushes = 0
         self.discarded_responses = 0
         self.stray_responses = 0
+        self.stores_dropped = 0
+        self.stores_lost = 0
         self.error_loads = 0
         self.max_outstanding = 0
         self.lq_full_seen = 0
@@ -143,6 +174,13 @@ class Bench:
         self.dut.mrsp_tag.value = 0
         self.dut.mrsp_data.value = 0
         self.dut.mrsp_error.value = 0
+        for port in (0, 1):
+            getattr(self.dut, f"rf_wen{port}").value = 0
+            getattr(self.dut, f"rf_waddr{port}").value = 0
+            getattr(self.dut, f"rf_wdata{port}").value = 0
+            getattr(self.dut, f"rf_wpar{port}").value = 0
+        for port in (0, 1, 2):
+            getattr(self.dut, f"rf_raddr{port}").value = 0
         self.dut.rst_n.value = 0
         self.in_reset = True
         for _ in range(reset_cycles):
@@ -188,6 +226,7 @@ class Bench:
         self.committed_stores.clear()
         self.tags.clear()
         self.maybe_dropped.clear()
+        self.flush_pending = False
         self.memory = dict(self.l1_memory)
 
     def error(self, message):
@@ -198,6 +237,7 @@ class Bench:
     def check(self, name):
         self.log.info(
             f"{name}: loads {self.loads_done}, stores {self.stores_sent}, flushes {self.flushes}, "
+            f"dropped stores {self.stores_dropped}, lost stores {self.stores_lost}, "
             f"error loads {self.error_loads}, discarded responses {self.discarded_responses}, "
             f"stray responses {self.stray_responses}, most outstanding {self.max_outstanding}, "
             f"cycles with lq full {self.lq_full_seen}, sq full {self.sq_full_seen}")
@@ -220,11 +260,20 @@ class Bench:
             addr = op.addr + offset
             value = self._ref_byte(addr)
             for older in self.cb:
-                if older.kind == "st" and older.state == "issued" and \
+                if older.kind == "st" and older.state == "issued" and older.seq < op.seq and \
                         older.addr <= addr < older.addr + SIZE_BYTES[older.size]:
                     value = (older.data >> (8 * (addr - older.addr))) & 0xFF
             data |= value << (8 * offset)
         return data
+
+    def _rebuild_reference(self):
+        # The reference follows the stores that reach the L1: those it holds,
+        # then the committed ones still queued, in order.
+        self.memory = dict(self.l1_memory)
+        for store in [request for request in self.pending if request.write] + \
+                self.committed_stores:
+            for offset in range(SIZE_BYTES[store.size]):
+                self.memory[store.addr + offset] = (store.data >> (8 * offset)) & 0xFF
 
     def _perform_store(self, request):
         for offset in range(SIZE_BYTES[request.size]):
@@ -252,24 +301,38 @@ class Bench:
         dut.iss_st_size.value = 0
         dut.iss_st_commit.value = 0
         dut.iss_st_data.value = 0
+        dut.iss_st_par.value = 0
         dut.iss_flush.value = 0
 
     async def cycle(self):
         await FallingEdge(self.dut.clk)
         self.now += 1
         self._idle_inputs()
+        # Fault hooks run while writes are still allowed, and drop out once
+        # they return True
+        self.hooks = [hook for hook in self.hooks if not hook()]
         self._write_back()
+        self.accepted_store = None
         accepted, write = self._request_port()
         response = self._response_port()
         self.flush_now = False
+        dropped = None
         if not self.in_reset:
+            dropped = self._store_drop(write)
             self._commit()
             self._issue()
         self._expect_write_back(response)
         await ReadOnly()
+        leaving = int((accepted and write) or dropped is not None)
+        failing = int(dropped is not None or
+                      (self.accepted_store is not None and self.accepted_store.lost))
         seen = read(self.dut.rf_st_accept)
-        if seen != int(accepted and write):
-            self.error(f"rf_st_accept is {seen}, request accepted {accepted}, write {write}")
+        if seen != leaving:
+            self.error(f"rf_st_accept is {seen}, request accepted {accepted}, write {write}, "
+                       f"drop {dropped is not None}")
+        seen = read(self.dut.rf_st_error)
+        if seen != failing:
+            self.error(f"rf_st_error is {seen}, expected {failing}")
 
     async def run(self, cycles):
         for _ in range(cycles):
@@ -318,6 +381,11 @@ class Bench:
             return
         op, failed, data = expect
         index = read(dut.ldq_wb_index)
+        par = read(dut.ldq_wb_par)
+        want = parity(self._masked_response(op, data, failed))
+        if par != want:
+            shown = "X" if par is None else f"{par:#x}"
+            self.error(f"load seq {op.seq}: ldq_wb_par {shown}, expected {want:#x}")
         error = read(dut.ldq_wb_error)
         if index != op.cb:
             self.error(f"load seq {op.seq}: ldq_wb_index {index}, expected {op.cb}")
@@ -333,6 +401,10 @@ class Bench:
         op.error = failed
         self.loads_done += 1
         self.error_loads += int(failed)
+
+    def _masked_response(self, op, data, failed):
+        # The response as driven, bytes above the access size cleared
+        return (data if failed else op.expected) & size_mask(op.size)
 
     def _expect_write_back(self, response):
         if response is None or self.in_reset:
@@ -377,9 +449,11 @@ class Bench:
                     data = 0
                 fields = fields + (data,)
         if self.held is not None:
+            # Data lost in both copies of a word can change while offered
+            lost = self.held[0] and self.committed_stores and self.committed_stores[0].lost
             if not valid:
                 self.error("request withdrawn before it was accepted")
-            elif fields != self.held:
+            elif (fields[:4] != self.held[:4]) if lost else (fields != self.held):
                 self.error(f"request changed before it was accepted: {self.held} to {fields}")
         elif valid:
             self._first_sight(fields)
@@ -434,6 +508,14 @@ class Bench:
                 self.error(f"store {addr:#x}/{size} sent with no committed store waiting")
                 return
             store = self.committed_stores.pop(0)
+            self.accepted_store = store
+            if store.fails_check():
+                self.error(f"store seq {store.seq} offered although its data fails the check")
+            if store.lost:
+                # The L1 takes what it was given, and the reference follows it
+                store.data = data
+                store.left_bad = self.now
+                self.stores_lost += 1
             expect = (store.addr, store.size, store.data & size_mask(store.size))
             if (addr, size, data) != expect:
                 self.error(f"store seq {store.seq}: sent {addr:#x}/{size} data {data:#x}, expected "
@@ -441,6 +523,11 @@ class Bench:
             store.accepted = self.now
             self.stores_sent += 1
             request = Request(1, size, addr, 0, data, self.now, self._due(), False)
+            if store.lost:
+                self.pending.append(request)
+                self._rebuild_reference()
+                self._store_error()
+                return
         else:
             if tag in self.outstanding:
                 self.error(f"load tag {tag} accepted while a response to it is due")
@@ -452,6 +539,34 @@ class Bench:
             self.outstanding[tag] = request
             self.max_outstanding = max(self.max_outstanding, len(self.outstanding))
         self.pending.append(request)
+
+    # -------------------------------------------------------------------------
+    # Store data check
+    # -------------------------------------------------------------------------
+    def _store_drop(self, store_offered):
+        """The oldest committed store is dropped, when none is offered, if its
+        data fails the check. It leaves like an accepted store."""
+        if store_offered or not self.committed_stores:
+            return None
+        store = self.committed_stores[0]
+        if not store.fails_check():
+            return None
+        self.committed_stores.pop(0)
+        store.accepted = self.now
+        store.left_bad = self.now
+        self.stores_dropped += 1
+        self._rebuild_reference()
+        self._store_error()
+        return store
+
+    def _store_error(self):
+        if self.flush_on_store_error:
+            self.flush_pending = True
+            return
+        # Without the trap, loads not yet offered read what the L1 will hold
+        for op in self.cb:
+            if op.kind == "ld" and op.seen < 0:
+                op.expected = self._expected_load(op)
 
     def _due(self):
         return self.now + 1 + self.rng.randint(*self.delay)
@@ -482,7 +597,7 @@ class Bench:
             noise = self.rng.getrandbits(128) & ~size_mask(response.size)
             if response.error:
                 data = self.rng.getrandbits(128)
-            self.response_data = data
+            self.response_data = data | noise
             self._drive_response(response.tag, data | noise, response.error)
             if response.op is not None and self.tags.get(response.tag) is response.op:
                 del self.tags[response.tag]
@@ -526,6 +641,10 @@ class Bench:
     # Commit and trap
     # -------------------------------------------------------------------------
     def _commit(self):
+        if self.flush_pending:
+            self.flush_pending = False
+            self.flush()
+            return
         if not self.cb or self.rng.random() >= self.commit_probability:
             return
         head = self.cb[0]
@@ -543,6 +662,7 @@ class Bench:
         if head.kind == "st":
             self.dut.iss_st_commit.value = 1
             self.dut.iss_st_data.value = head.data
+            self.dut.iss_st_par.value = parity(head.data) ^ head.par_flip
             for offset in range(SIZE_BYTES[head.size]):
                 self.memory[head.addr + offset] = (head.data >> (8 * offset)) & 0xFF
             self.committed_stores.append(head)

@@ -71,43 +71,55 @@ async def test_random_traps(dut):
 async def test_register_file(dut):
     """Random writes through both write ports, port 0 winning a clash on one
     register, and reads of every register through the three read ports,
-    against a list model. The registers start cleared after reset."""
+    against a list model. Parity is written at random, apart from the data,
+    and must read back as written. The registers start cleared after reset,
+    with zero parity, and are cleared again by a reset half way."""
     rng = seeded("test_register_file", dut._log)
     bench = Bench(dut, rng, dut._log)
     await bench.start()
-    model = [0] * 32
+    model = [(0, 0)] * 32
     mismatches = []
+    clashes = 0
     for step in range(3000):
+        if step == 1500:
+            await bench.reset(2)
+            model = [(0, 0)] * 32
         await FallingEdge(dut.clk)
         addresses = [rng.randrange(32) for _ in range(3)]
-        if step < 32:
-            addresses[0] = step
+        if step < 32 or 1500 <= step < 1532:
+            addresses[0] = step % 32
         for port, address in enumerate(addresses):
             getattr(dut, f"rf_raddr{port}").value = address
         await ReadOnly()
         for port, address in enumerate(addresses):
-            seen = int(getattr(dut, f"rf_rdata{port}").value)
+            seen = (int(getattr(dut, f"rf_rdata{port}").value),
+                    int(getattr(dut, f"rf_rpar{port}").value))
             if seen != model[address]:
-                mismatches.append(f"step {step} port {port} r{address}: {seen:#x}, "
-                                  f"expected {model[address]:#x}")
+                mismatches.append(f"step {step} port {port} r{address}: {seen[0]:#x}/{seen[1]:#x}, "
+                                  f"expected {model[address][0]:#x}/{model[address][1]:#x}")
         await FallingEdge(dut.clk)
         writes = []
         for port in (0, 1):
             enable = rng.random() < 0.6
             address = rng.randrange(32)
             data = rng.getrandbits(128)
+            par = rng.getrandbits(4)
             getattr(dut, f"rf_wen{port}").value = int(enable)
             getattr(dut, f"rf_waddr{port}").value = address
             getattr(dut, f"rf_wdata{port}").value = data
+            getattr(dut, f"rf_wpar{port}").value = par
             if enable:
-                writes.append((port, address, data))
+                writes.append((port, address, data, par))
         if len(writes) == 2 and rng.random() < 0.3:
             dut.rf_waddr1.value = writes[0][1]
-            writes[1] = (1, writes[0][1], writes[1][2])
+            writes[1] = (1, writes[0][1], writes[1][2], writes[1][3])
+            clashes += 1
         await RisingEdge(dut.clk)
-        for port, address, data in sorted(writes, reverse=True):
-            model[address] = data
+        for port, address, data, par in sorted(writes, reverse=True):
+            model[address] = (data, par)
         await FallingEdge(dut.clk)
         dut.rf_wen0.value = 0
         dut.rf_wen1.value = 0
+    dut._log.info(f"test_register_file: {clashes} clashes on one register")
+    assert clashes > 100, f"only {clashes} clashes"
     assert not mismatches, f"{len(mismatches)} reads differ, first: {mismatches[:3]}"
