@@ -608,7 +608,9 @@ Stores take an entry of the 8-entry store queue at issue, holding the address.
 Their data is read as an operand in IS and carried through the pipeline into
 the completion buffer entry. Commit copies the data into the store queue, and
 committed stores are sent in order, ahead of waiting loads. A store leaves
-the queue when the L1 accepts it, which completes its report.
+the queue when the L1 accepts it, which completes its report, or when it is
+dropped because its data failed its parity check. Parity in this unit is
+described in ``doc/checks/rdq_rf.rst``.
 
 9  Reset
 ========
@@ -1002,12 +1004,15 @@ Port                                   Dir    Width  Meaning
 =====================================  =====  =====  ==========================
 ``rf_raddr0`` to ``rf_raddr2``         in     5      read addresses
 ``rf_rdata0`` to ``rf_rdata2``         out    128    combinational read data
+``rf_rpar0`` to ``rf_rpar2``           out    4      parity of the read data
 ``rf_wen0``                            in     1      commit write enable
 ``rf_waddr0``                          in     5      commit write address
 ``rf_wdata0``                          in     128    commit write data
+``rf_wpar0``                           in     4      its parity
 ``rf_wen1``                            in     1      divide engine write enable
 ``rf_waddr1``                          in     5      divide engine address
 ``rf_wdata1``                          in     128    divide engine data
+``rf_wpar1``                           in     4      its parity
 =====================================  =====  =====  ==========================
 
 10.10  Engine start and cancel
@@ -1124,14 +1129,19 @@ Port                       Width  Meaning
 ``iss_st_size``            2      its size
 ``iss_st_commit``          1      the oldest uncommitted store commits
 ``iss_st_data``            128    its data, the low bytes being stored
+``iss_st_par``             4      its parity
 ``iss_flush``              1      trap taken, younger loads and stores discarded
 ``rf_lq_full``             1      no free load queue entry
 ``rf_sq_full``             1      no free store queue entry
 ``ldq_wb_valid``           1      registered response of a live load
 ``ldq_wb_index``           4      its completion buffer index
 ``ldq_wb_data``            128    loaded bytes in the low bits, zeros above
+``ldq_wb_par``             4      its parity, formed when it is registered
 ``ldq_wb_error``           1      the response carried ``mrsp_error``
-``rf_st_accept``           1      the L1 accepted the oldest committed store
+``rf_st_accept``           1      the oldest committed store left the queue,
+                                  accepted by the L1 or dropped
+``rf_st_error``            1      with ``rf_st_accept``, the store failed its
+                                  data check
 =========================  =====  ==============================================
 
 A store's report is pushed into the report queue at commit as a placeholder
