@@ -201,6 +201,13 @@ in ``make test``.
        ``test_reset_under_loads``, flushes around responses, the register
        file's ports)
      - a Python L1 model with delays of 0 to 50 cycles
+   * - Register and store parity at unit level
+     - unit ``rf`` (``test_rf_parity``, ``test_register_file``, and
+       ``test_rf_fault``, built with ``RDQ_FAULT_RUN``)
+     - parity read as written on both write ports, port 0 winning, reset to
+       zero, load response parity, stores dropped before the offer, and
+       faults in each copy of a store the L1 holds for 200 cycles, described
+       in ``doc/checks/rdq_rf.rst``
    * - Review cases of the divide path and the memory queues
      - ``test_top_review``
      - the tests named in rows R1 to R9, R14 and R15 of
