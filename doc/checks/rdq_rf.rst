@@ -242,3 +242,24 @@ Assertion                Property                                  Fault runs
 comparison while both copies of a word fail, and keep every other field.
 Parity is blind to an even number of flipped bits in one word, so the kept
 assertions assume one flipped bit per word.
+
+8  Timing and area
+==================
+
+The figures below come from ``make pnr UNIT=rdq_rf`` on ASAP7 at 2353 ps, read
+with ``make pnr-report``. Slack is in ps. The first row is the unit without
+parity, as listed in the README before this change.
+
+=================  =========  ======  ========  ========  =======  ========  =======
+Unit               Synthesis  Routed  Area      Setup WC  Hold WC  Setup BC  Hold BC
+                   cells      cells   (um2)
+=================  =========  ======  ========  ========  =======  ========  =======
+without parity     28,230     33,146  5,071.7   270.2     39.9     379.1     17.4
+with parity        30,002     35,497  5,406.7   303.3     30.4     398.4     16.8
+=================  =========  ======  ========  ========  =======  ========  =======
+
+The worst setup path at the slow corner is still the divide port write into
+the register array (``rf_wdata1``). The new select of ``mreq_wdata`` is the
+next, with 319.7 ps against the block output budget, and the drop of a failing
+store reaches the load queue wait masks with 596.6 ps. Synthesis counts 6,840
+flops, the 5,544 covered and 1,296 uncovered bits of section 6.

@@ -220,12 +220,13 @@ decimal integer conversions and the radix conversion block `rdq_bmul_xcv`,
 which holds the table, the serial multiplier and the radix converters. The
 budgets of the submodules' ports are measured from a synthesis of their unit
 by `make pnr-budgets`. The figures below are slack in ps from `make pnr`,
-and the wall time of each run with 2 threads. The runs of `rdq_dmul`,
+and the wall time of each run with 2 threads. The runs of `rdq_rf`, `rdq_dmul`,
 `rdq_div` and `rdq_iss` (its eleven parts and the whole unit) were made on
 this tree's RTL, the others on the RTL with the radix conversions, whose
 units are unchanged here. The ten unchanged parts of `rdq_iss` gave the same
 figures in both runs. `rdq_dmul` stays under 40,000 cells with the fused
-multiply-add and runs whole.
+multiply-add and runs whole. The `rdq_rf` run shared the machine with other
+jobs, so its wall time is longer than the run alone would take.
 
 | Run              | Synthesis cells | Routed cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Result | Wall time (s) |
 |------------------|-----------------|--------------|------------|----------|---------|----------|---------|-----|----------|--------|---------------|
@@ -240,7 +241,7 @@ multiply-add and runs whole.
 | rdq_iss_div      | 93              | 160          | 18.5       | 267.3    | 22.5    | 352.8    | 19.6    | 0   | 0        | pass   | 29            |
 | rdq_iss_dec      | 105             | 156          | 13.2       | 158.8    | 85.0    | 339.3    | 47.5    | 0   | 0        | pass   | 26            |
 | rdq_iss_cr       | 101             | 138          | 12.9       | 92.5     | 36.9    | 180.2    | 25.1    | 0   | 0        | pass   | 28            |
-| rdq_rf           | 28,230          | 33,146       | 5,071.7    | 270.2    | 39.9    | 379.1    | 17.4    | 0   | 0        | pass   | 229           |
+| rdq_rf           | 30,002          | 35,497       | 5,406.7    | 303.3    | 30.4    | 398.4    | 16.8    | 0   | 0        | pass   | 512           |
 | rdq_unp          | 2,441           | 2,924        | 329.4      | 245.7    | 32.3    | 324.7    | 23.3    | 0   | 0        | pass   | 40            |
 | rdq_aln          | 8,415           | 9,550        | 1,153.3    | 334.9    | 30.8    | 656.0    | 12.7    | 0   | 0        | pass   | 69            |
 | rdq_add          | 8,527           | 10,520       | 1,197.0    | 423.7    | 29.1    | 816.7    | 9.9     | 0   | 0        | pass   | 68            |
