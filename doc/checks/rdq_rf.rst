@@ -16,8 +16,9 @@ with the value, so a fault in a held value stays visible as a word whose
 parity fails. Parity is formed in this unit in one place only, the load
 response register, where a value enters the block from the L1.
 
-The memory port is unchanged. Requests, their fields and their cycles are
-those of a design without parity, and store data leaves without parity. The
+The memory port is unchanged. In a fault-free run the requests, their fields
+and their cycles are those of the unit without parity, and store data leaves
+without parity. The
 parity logic adds no cycle, and every select it adds starts from flops.
 
 2  Ports
@@ -42,8 +43,8 @@ Port               Dir    Width  Meaning
                                  its data check
 =================  =====  =====  ==============================================
 
-``rf_st_accept`` now means that the oldest committed store has left the store
-queue, because the L1 accepted it or because it was dropped. ``rf_st_error``
+``rf_st_accept`` is high when the oldest committed store leaves the store
+queue, because the L1 accepts it or because it is dropped. ``rf_st_error``
 is only high together with ``rf_st_accept``.
 
 3  Register array
