@@ -240,6 +240,7 @@ async def test_deferred_store_before_offer(dut):
         await faults.flip(template.format(index=index), bit, max(bench.cycle + 1, written + 14))
         bench.l1.ready_forced = None
         await bench.drain()
+        bench.l1.data_may_change = False
         bench.check(not performed_at(bench, failing.host),
                     f"dropped store reached the L1: {performed_at(bench, failing.host)}")
         bench.check(len(performed_at(bench, first.host)) == 1, "the store ahead was not performed")
@@ -267,6 +268,7 @@ async def test_offered_store_copies(dut):
         if len(words) == 1:
             instr.error = Deferred(reached=True, words=tuple(words))
         bench.l1.ready_forced = 0
+        bench.l1.data_may_change = len(words) == 1
         bench.push([instr])
         await faults.write_cycle(instr)
         await faults.until(lambda: read(dut.mreq_valid) == 1, 100, "store offer")
@@ -282,6 +284,7 @@ async def test_offered_store_copies(dut):
         await bench.wait_cycles(2)
         bench.l1.ready_forced = None
         await bench.drain()
+        bench.l1.data_may_change = False
         reached = performed_at(bench, instr.host)
         bench.check(len(reached) == 1, f"store performed {len(reached)} times")
         if len(words) > 1 and reached:

@@ -46,13 +46,21 @@ module rdq_top_chk (
   // --------------------------------------------------------------------------
   // Memory request
   // --------------------------------------------------------------------------
+  // Two injected faults in one word of both held copies of a store's data
+  // can change the offered data, so fault runs hold the other fields only.
+`ifndef RDQ_FAULT_RUN
+  localparam integer CHK_MREQ_HELD_LO = 0;
+`else
+  localparam integer CHK_MREQ_HELD_LO = RDQ_DATA_W;
+`endif
+
   a_mreq_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen) !$past(
       rst_n
   ) || !$past(
       mreq_valid && !mreq_ready
-  ) || (mreq_valid && mreq_fields == $past(
-      mreq_fields
+  ) || (mreq_valid && mreq_fields[CHK_MREQ_W-1:CHK_MREQ_HELD_LO] == $past(
+      mreq_fields[CHK_MREQ_W-1:CHK_MREQ_HELD_LO]
   )));
 
   a_mreq_reset :

@@ -297,6 +297,9 @@ class L1Model:
         self.expect_requests = False
         self.ready_probability = 0.7
         self.ready_forced = None
+        # A test that damages both held copies of one store data word sets
+        # this, because the offered data may then change while it waits.
+        self.data_may_change = False
         self.delay = (1, 20)
         self.stray_probability = 0.0
         self.replay_late = False
@@ -416,7 +419,8 @@ class L1Model:
         if None in fields:
             error(f"memory request fields carry X: {fields}")
             fields = [value or 0 for value in fields]
-        if self.offered is not None and tuple(fields) != self.offered:
+        held = slice(0, 4) if self.data_may_change else slice(0, 5)
+        if self.offered is not None and tuple(fields)[held] != self.offered[held]:
             error(f"memory request changed before mreq_ready: {self.offered} -> {tuple(fields)}")
         if not self.driven_ready:
             self.offered = tuple(fields)
