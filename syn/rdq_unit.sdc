@@ -81,7 +81,7 @@ set port_budgets {
         "host interface of the block"
     rdq_iss in  {flop}       {rst_n}
         "reset synchronizer flop"
-    rdq_iss in  {logic 1500} {rf_rdata*}
+    rdq_iss in  {logic 1500} {rf_rdata* rf_rpar*}
         "IS read address, then the register file read mux"
     rdq_iss in  {logic 300}  {rf_lq_full rf_sq_full}
         "queue state flops and their full compare"
@@ -93,6 +93,10 @@ set port_budgets {
         "E7 output flops, then the pack logic of E8"
     rdq_iss in  {flop}       {div_ec_valid div_ec_ok}
         "early-commit decision flops of the divide engine"
+    rdq_iss in  {logic 300}  {eng_chk_e6}
+        "check result flops of the engines and the OR at the top"
+    rdq_iss in  {flop}       {add_chk_e8}
+        "check result flop of the adder"
     rdq_iss out {block}      {issue_ready retire_* iss_obs_*}
         "host interface of the block, or observation nets"
     rdq_iss out {logic 1600} {iss_valid_e1 iss_opcode_e1 iss_format_e1 iss_rm_e1 iss_src*_e1 iss_host_e1}
@@ -119,11 +123,11 @@ set port_budgets {
         "early-commit decision of the divide engine"
     rdq_iss out {logic 950}  {rf_raddr*}
         "register file read mux, then operand forwarding"
-    rdq_iss out {logic 1050} {rf_wen0 rf_waddr0 rf_wdata0}
+    rdq_iss out {logic 1050} {rf_wen0 rf_waddr0 rf_wdata0 rf_wpar0}
         "register file write decode of port 0"
     rdq_iss out {logic 600}  {rf_wen1 rf_waddr1}
         "register file write decode of port 1"
-    rdq_iss out {logic 150}  {rf_wdata1}
+    rdq_iss out {logic 150}  {rf_wdata1 rf_wpar1}
         "register file write data of port 1"
     rdq_iss out {logic 700}  {iss_ld_* iss_st_*}
         "load and store queue allocation and commit"
