@@ -12,7 +12,8 @@ FORMAL_FOUND   := $(patsubst dv/formal/%.sby,%,$(wildcard dv/formal/*.sby))
 # The runs named here start ahead of the others, longest first, so that a
 # run on few cores does not end on the report queue proof. A run missing
 # from the list still runs, after those named.
-FORMAL_LONG    := iss_rq iss_eng_rq iss_eng_sb iss_queue iss_sb iss_eng_cover iss_cover
+FORMAL_LONG    := iss_rq iss_eng_rq iss_eng_sb iss_queue iss_sb iss_eng_cover iss_cover \
+                  res_w416
 FORMAL_RUNS    := $(foreach run,$(FORMAL_LONG),$(filter $(run),$(FORMAL_FOUND))) \
                   $(filter-out $(FORMAL_LONG),$(FORMAL_FOUND))
 
