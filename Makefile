@@ -260,6 +260,7 @@ gls:
 
 include dv/coverage.mk
 include dv/formal/formal.mk
+include dv/faults/faults.mk
 
 # ----------------------------------------------------------------------------
 # All tests

@@ -1,0 +1,52 @@
+# ============================================================================
+# faults.mk : random single-bit fault campaign, outside CI
+# ============================================================================
+
+FAULT_DIR             := $(BUILD)/faults
+FAULT_COVERED         := dv/faults/covered.txt
+FAULT_JOBS            ?= 8
+FAULT_COVERED_FLIPS   ?= 2000
+FAULT_UNCOVERED_FLIPS ?= 500
+FAULT_SEED            ?= 1
+FAULT_TIMEOUT         ?= 3000
+FAULT_RUNS            := $(foreach job,$(shell seq 0 $$(($(FAULT_JOBS) - 1))),$(FAULT_DIR)/run$(job)/flips.jsonl)
+
+.PHONY: faults faults-plan
+
+# ----------------------------------------------------------------------------
+# Flop list and plan
+# ----------------------------------------------------------------------------
+# The flop list is elaborated from the RTL each time, so new flops and
+# renames reach the campaign without an edit.
+$(FAULT_DIR)/flops.txt: FORCE
+	@mkdir -p $(@D)
+	$(PYTHON) dv/faults/flops.py --list $(TOP_LIST) --include $(INCLUDE) --work $(@D) -o $@
+
+faults-plan: $(FAULT_DIR)/flops.txt
+	rm -rf $(FAULT_DIR)/plan $(FAULT_DIR)/run*
+	$(PYTHON) dv/faults/campaign.py plan --flops $< --covered $(FAULT_COVERED) \
+	    --covered-flips $(FAULT_COVERED_FLIPS) --uncovered-flips $(FAULT_UNCOVERED_FLIPS) \
+	    --jobs $(FAULT_JOBS) --seed $(FAULT_SEED) --out $(FAULT_DIR)/plan
+
+# ----------------------------------------------------------------------------
+# Runs
+# ----------------------------------------------------------------------------
+# Every job is one simulation of its share of the plan. Flops start from
+# random two-state values, so no datapath flop holds X when it is flipped,
+# and the checkers are built with RDQ_FAULT_RUN.
+$(FAULT_DIR)/run%/flips.jsonl: SIM_TIMEOUT = $(FAULT_TIMEOUT)
+$(FAULT_DIR)/run%/flips.jsonl: FORCE
+	@$(call need_tools,$(SIM_TOOL))
+	@$(call need_file,$(FAULT_DIR)/plan/job$*.json)
+	RDQ_FAULT_PLAN=$(CURDIR)/$(FAULT_DIR)/plan/job$*.json RDQ_FAULT_RESULTS=$(CURDIR)/$@ \
+	    PYTHONPATH=$(CURDIR)/dv/tb \
+	    $(SIM_RUN) $(@D) $(TOP) test_fault_campaign dv/faults $(call sim_define,RDQ_FAULT_RUN) \
+	    $(SIM_RANDOM_STATE) -I$(INCLUDE) -f $(TOP_LIST) -f $(CHK_LIST)
+
+faults:
+	@$(MAKE) --no-print-directory faults-plan
+	@status=0; \
+	$(MAKE) --no-print-directory -k $(PARALLEL) $(FAULT_RUNS) || status=1; \
+	$(PYTHON) dv/faults/campaign.py summary --plan $(FAULT_DIR)/plan --results $(FAULT_DIR) \
+	    --output $(FAULT_DIR)/summary.txt || status=1; \
+	exit $$status
