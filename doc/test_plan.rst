@@ -948,8 +948,11 @@ or a report fails the test. Every other top-level test checks that no
 ----------
 
 The fault tests are listed below, in the modules ``test_top_err_parity``,
-``test_top_err_deferred`` and ``test_top_err_checks``. Each module runs in a
-few thousand cycles.
+``test_top_err_deferred``, ``test_top_err_checks`` and
+``test_top_err_residue``. Each module runs in a few thousand cycles. The
+residue tests invert a covered flop that the unit's check document
+(``doc/checks``) names, in a cycle in which it holds the operation's data,
+instead of forcing the check output.
 
 .. list-table::
    :header-rows: 1
@@ -1018,6 +1021,25 @@ few thousand cycles.
    * - ``test_check_with_parity_error``
      - A bad operand and a failing adder check on one operation report
        ``PAR`` alone.
+   * - ``test_residue_adder``
+     - One bit of the adder's E6 flop of H0, H1 or HC inverted in the E6
+       cycle of a D64 ``ADD``, a D128 ``SUB``, a B128 ``ADD`` and a D64
+       and a B128 ``MUL`` product. ``CHK`` with ``ADD``, a younger store of
+       the destination discarded.
+   * - ``test_residue_decimal_multiplier``
+     - A multiple or the accumulator of the decimal multiplier inverted
+       before its last use in a D64 and a D128 ``MUL``, and the fold
+       magnitude in a D64 and a D128 ``FMA``. ``CHK`` with ``DMUL`` or
+       ``DFMA``.
+   * - ``test_residue_divider_precise``
+     - A held operand, the held divisor or the remainder of the divider
+       inverted at count 6 of a D128 ``DIV``, a D64 ``SQRT`` and a B128
+       ``DIV`` and ``SQRT`` with the inexact trap enabled. A precise
+       ``CHK`` with ``DDIV`` or ``BDIV``.
+   * - ``test_residue_divider_deferred``
+     - The same four flips without enables, so each operation commits
+       early. A deferred ``CHK``, the destination poisoned until a whole
+       write.
 
 These tests are listed in ``dv/known_failures.txt`` until the error
 detection RTL is in this tree.
