@@ -22,13 +22,14 @@ WORD_BITS = 32
 
 # Streams that keep the target's unit busy, so that a flip lands while it
 # holds an operation more often than under the general mix. The window is
-# the span of cycles after the first transfer in which the flip is made.
+# the span of cycles after the start of the stream in which the flip is
+# made. The divider streams are short because every divide holds the unit.
 GENERAL = dict(dependent=0.4, reload=0.1, readback=0.05, convert=CONVERT_SHARE)
 MIXES = {
-    "dmul": (dict(opcodes=(OP.MUL, OP.FMA, OP.ADD), formats=(FMT.D64, FMT.D128)), 300),
-    "ddiv": (dict(opcodes=(OP.DIV, OP.SQRT, OP.ADD), formats=(FMT.D64, FMT.D128)), 400),
-    "bdiv": (dict(opcodes=(OP.DIV, OP.SQRT, OP.ADD), formats=(FMT.B128,)), 500),
-    "div":  (dict(opcodes=(OP.DIV, OP.SQRT, OP.ADD)), 500),
+    "dmul": (dict(opcodes=(OP.MUL, OP.FMA, OP.ADD), formats=(FMT.D64, FMT.D128)), 300, 24),
+    "ddiv": (dict(opcodes=(OP.DIV, OP.SQRT, OP.ADD), formats=(FMT.D64, FMT.D128)), 300, 12),
+    "bdiv": (dict(opcodes=(OP.DIV, OP.SQRT, OP.ADD), formats=(FMT.B128,)), 400, 12),
+    "div":  (dict(opcodes=(OP.DIV, OP.SQRT, OP.ADD)), 400, 12),
 }
 GENERAL_WINDOW = 160
 
@@ -104,9 +105,9 @@ class Recorder:
 # One flip
 # ----------------------------------------------------------------------------
 def stream_for(flip, rng):
-    options, window = MIXES.get(flip["unit"], ({}, GENERAL_WINDOW))
+    options, window, count = MIXES.get(flip["unit"], ({}, GENERAL_WINDOW, STREAM_OPS))
     mix = StreamMix(**{**GENERAL, **options})
-    return RandomStream(rng, mix).take(STREAM_OPS), window
+    return RandomStream(rng, mix).take(count), window
 
 
 async def restart(bench, recorder):

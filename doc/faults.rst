@@ -1,0 +1,175 @@
+.. ============================================================================
+.. faults.rst : random single-bit fault campaign
+.. ============================================================================
+
+===============================
+Rochava-DFPU Fault Campaign
+===============================
+
+1  Design
+=========
+
+The fault campaign measures how the error detection of section 16 of the
+interface specification handles single-bit upsets. Each run resets the
+block, starts a short random stream of operations, inverts one bit of one
+flop in a random cycle of that stream and compares every report, store
+request and final register value with the reference model, which knows
+nothing of the fault. The run is then classified by its first deviation from
+the model (section 4).
+
+The flops are taken from the RTL each time the campaign starts. Yosys
+elaborates ``rtl/rdq_top.f`` with ``read_slang`` and ``proc``, and
+``dv/faults/flops.py`` lists every flop register by its hierarchical name
+below ``rdq_top``, with its bit range, in ``build/faults/flops.txt``. The
+list is written from the flop cells, which read_slang names after the
+register they drive. A table of name patterns, ``dv/faults/covered.txt``,
+then marks each flop as covered or uncovered, with the check document that
+says so. The first pattern that matches decides. A flop that no pattern
+matches is unlisted, is counted in the plan and is never flipped.
+
+The flips are drawn by ``dv/faults/campaign.py``. The covered flips are
+spread evenly over the covered units and the uncovered flips over the
+uncovered units, and within a unit each flop is drawn with a weight equal
+to its number of bits. Every flip gets its own seed, which sets its stream
+and its cycle, so a flip can be repeated alone from its plan entry.
+
+2  Running
+==========
+
+``make faults`` runs outside CI. It writes the flop list and the plan,
+starts one simulation per job with ``RDQ_FAULT_RUN`` defined and every flop
+starting from a random two-state value, and prints the summary, which is
+also written to ``build/faults/summary.txt``. Each job runs its share of the
+plan in one simulation, with a reset before every flip, and writes one line
+per flip to ``build/faults/run<n>/flips.jsonl``. The variables below set the
+campaign.
+
+=========================  =======  =========================================
+Variable                   Default  Use
+=========================  =======  =========================================
+``FAULT_COVERED_FLIPS``    2000     flips into covered flops
+``FAULT_UNCOVERED_FLIPS``  500      flips into uncovered flops
+``FAULT_JOBS``             8        simulations, run side by side
+``FAULT_SEED``             1        seed of the plan
+``FAULT_TIMEOUT``          3000     wall-clock limit of one job in seconds
+``RDQ_FAULT_OPS``          40       operations in each flip's stream of the
+                                    general mix
+=========================  =======  =========================================
+
+The stream of a flip into the decimal multiplier holds ``MUL``, ``FMA``
+and ``ADD`` in D64 and D128, and that of a flip into a divider ``DIV``,
+``SQRT`` and ``ADD`` in the divider's formats, so that the flip more often
+meets an operation in the unit. These streams hold 24 operations for the
+multiplier and 12 for a divider, because every divide holds its unit. Every
+other flip runs the general random mix of the top-level testbench, with
+loads, stores, moves and radix conversions. The flip is made in one of the
+first 160 cycles after the stream starts, or of the first 300 or 400 cycles
+for the multiplier and divider streams.
+
+3  Flop Classes
+===============
+
+The units of ``covered.txt`` are listed below with the document each
+pattern comes from. The check documents are ``doc/checks/<unit>.rst`` of
+the unit's designer.
+
+=======  =========  ==========================================  ==================
+Unit     Class      Flops                                       Source
+=======  =========  ==========================================  ==================
+rf       covered    register values and parity                  ``rdq_rf.rst`` 6.1
+sq       covered    store queue data and parity, request data   ``rdq_rf.rst`` 6.1
+lq       covered    load response data and parity               ``rdq_rf.rst`` 6.1
+cb       covered    completion buffer data and parity           ``rdq_iss.rst`` 4
+e1       covered    E1 operand flops and their parity           ``rdq_iss.rst`` 4
+add      covered    E5 and E6 adder flops                       ``rdq_add.rst`` 6
+dmul     covered    multiples, accumulator, fold, addend        ``rdq_dmul.rst`` 5
+ddiv     covered    decimal divider operands and recurrence     ``rdq_div.rst`` 5
+bdiv     covered    binary divider operands and recurrence      ``rdq_div.rst`` 5
+rf       uncovered  queue pointers, addresses and control       ``rdq_rf.rst`` 6.2
+iss      uncovered  report queue, tags, pass-through data,      ``rdq_iss.rst`` 4
+                    control state
+add      uncovered  control, exponents, specials                ``rdq_add.rst`` 6
+dmul     uncovered  operand capture, exponents, window          ``rdq_dmul.rst`` 6
+div      uncovered  selection, control, exponents, bundles      ``rdq_div.rst`` 6
+unp      uncovered  operand unpack                              ``interface.rst``
+aln      uncovered  aligner                                     ``interface.rst``
+rnd      uncovered  rounder                                     ``interface.rst``
+pak      uncovered  pack                                        ``interface.rst``
+=======  =========  ==========================================  ==================
+
+The operand unpack, the aligner, the rounder and the pack are uncovered
+because section 16.3 of the interface specification names no check of
+them. The binary multiplier has no check document yet, so its flops are
+unlisted and the campaign makes no flip into them.
+
+4  Classification
+=================
+
+A flip is classified by the first deviation of its run from the model, as
+listed below.
+
+=============  ===============================================================
+Class          Rule
+=============  ===============================================================
+masked         every report, store request and final register value is
+               exact, and every register holds good parity
+detected       the first deviation is a ``CHK`` or ``PAR`` trap report, or
+               the run ends with a register whose wrong value or parity bit
+               fails its parity
+silent         the first deviation is a report or store request that differs
+               from the model, a report that is missing or extra, a
+               committed store that is never sent, or a wrong final register
+               value with good parity
+hang           the testbench's watchdog (400 cycles without a transfer
+               while work is outstanding), or a run that has not finished
+               4000 cycles after the flip
+other          the first deviation is another bench error, such as a class
+               latency or a port protocol error, with no corrupt value seen
+               before it
+not run        the flop could not be flipped or the job ended before the
+               flip, for example on the wall-clock limit
+=============  ===============================================================
+
+Stores are compared in program order. A committed store that is never sent
+is allowed only before a ``CHK`` report, which is the deferred store error
+of section 16.5 of the interface specification, so a later store that
+matches the model is not a deviation. The final registers are read from the
+register file flops ``u_rf.gen_reg[i].value_q`` and ``par_q``, with even
+parity per 32-bit word. A run stops at its first deviation, so nothing that
+happens after a detection is judged.
+
+The target is that no flip into a covered flop ends silent. ``make faults``
+fails when one does, and when a planned flip has no result. The rate of
+silent corruption of the uncovered flops is reported and has no target.
+
+5  Results
+==========
+
+The summary has one line per class and unit with the number of flips in
+each outcome, a line per class over all units, and the flop, bit, cycle and
+first deviation of every silent flip into a covered flop. No results are
+given here yet. The RTL that this campaign was written against holds none
+of the parity and residue checks, so a run of it measures nothing about
+them. The figures are to be taken from ``make faults`` on the tree with the
+checks.
+
+6  Limits
+=========
+
+A flip lands in a random cycle, and most covered flops hold an operation's
+data in only a few cycles of a stream, so many covered flips end masked
+without meeting the check. The masked share therefore says little about the
+checks, and the silent count of the covered flops is the figure of interest.
+
+Flips into the binary multiplier are not made until its check document
+lists its covered flops. A flop added by a change and not yet named in
+``covered.txt`` is unlisted and is not flipped either.
+
+Each flip runs after a reset of the block, so a fault is never combined
+with state left by an earlier one. A run ends at the first deviation,
+which leaves out faults whose damage would show only much later than the
+stream.
+
+The model knows nothing of the fault, so a run in which the block repairs
+an error, such as a bad store queue copy replaced by the good one, is
+masked only if every value that left the block is exact.
