@@ -487,6 +487,6 @@ make lint test elab mutants formal coverage
 
 CI (`.ci/run`) runs these six targets side by side. `make synth`, `make pnr`,
 `make pnr-equiv`, `make gls`, `make sweep`, `make coverage-toggle`,
-`make coverage-units`, `make xcv-search` and `make dsqrt-bounds` run outside
-CI.
+`make coverage-units`, `make xcv-search`, `make dsqrt-bounds` and
+`make faults` (the fault campaign of `doc/faults.rst`) run outside CI.
 `tools/README.rst` lists the tool that runs each step and its version.
