@@ -56,7 +56,11 @@ Variable                   Default  Use
                                     general mix
 =========================  =======  =========================================
 
-The stream of a flip into the decimal multiplier holds ``MUL``, ``FMA``
+Every flip starts with all 32 registers set by host moves, 80 % of them to
+a finite value with a moderate exponent and the rest to the testbench's own
+operand mix, which holds zeros, specials and extreme exponents. Results of
+such operands hide most datapath flips. The stream of a flip into the
+decimal multiplier holds ``MUL``, ``FMA``
 and ``ADD`` in D64 and D128, and that of a flip into a divider ``DIV``,
 ``SQRT`` and ``ADD`` in the divider's formats, so that the flip more often
 meets an operation in the unit. These streams hold 24 operations for the
@@ -64,7 +68,9 @@ multiplier and 12 for a divider, because every divide holds its unit. Every
 other flip runs the general random mix of the top-level testbench, with
 loads, stores, moves and radix conversions. The flip is made in one of the
 first 160 cycles after the stream starts, or of the first 300 or 400 cycles
-for the multiplier and divider streams.
+for the multiplier and divider streams. A flip into a divider also logs
+whether the divider was busy (``ddiv_busy`` or ``bdiv_busy``) in the cycle
+of the flip.
 
 3  Flop Classes
 ===============
@@ -117,15 +123,15 @@ detected       the first deviation is a ``CHK`` or ``PAR`` trap report, or
                the run ends with a register whose wrong value or parity bit
                fails its parity
 silent         the first deviation is a report or store request that differs
-               from the model, a report that is missing or extra, a
-               committed store that is never sent, or a wrong final register
-               value with good parity
+               from the model, a report that is missing or extra, a change
+               of an offered request, a committed store that is never sent,
+               or a wrong final register value with good parity
 hang           the testbench's watchdog (400 cycles without a transfer
                while work is outstanding), or a run that has not finished
                4000 cycles after the flip
 other          the first deviation is another bench error, such as a class
-               latency or a port protocol error, with no corrupt value seen
-               before it
+               latency or a protocol error on the retire port, with no
+               corrupt value seen before it
 not run        the flop could not be flipped or the job ended before the
                flip, for example on the wall-clock limit
 =============  ===============================================================
@@ -139,7 +145,9 @@ parity per 32-bit word. A run stops at its first deviation, so nothing that
 happens after a detection is judged.
 
 The target is that no flip into a covered flop ends silent. ``make faults``
-fails when one does, and when a planned flip has no result. The rate of
+fails when one does, when a planned flip has no result and when a job's
+simulation ends with a non-zero exit code, which a failed checker
+assertion gives. The summary names each such job. The rate of
 silent corruption of the uncovered flops is reported and has no target.
 
 5  Results

@@ -142,6 +142,12 @@ def summary(args):
     print(text, end="")
     missing = sum(row["not run"] for row in totals.values())
     status = 0
+    for path in sorted(Path(args.results).glob("run*/exit_status")):
+        code = path.read_text().strip()
+        if code != "0":
+            print(f"FAULTS {path.parent.name}: simulator exit code {code}, see "
+                  f"{path.parent / 'sim.log'}")
+            status = 1
     if missing:
         print(f"FAULTS {missing} planned flips have no result")
         status = 1

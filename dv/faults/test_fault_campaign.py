@@ -13,7 +13,8 @@ from rdq_tb.agents import SIZE_BYTES, read
 from rdq_tb.bench import open_bench
 from rdq_tb.encodings import CAUSE, FMT, NREG, OP
 from rdq_tb.faults import REGISTER_DATA, REGISTER_PARITY, FaultError, FaultInjector
-from rdq_tb.program import CONVERT_SHARE, RandomStream, StreamMix
+from rdq_tb.operands import BINARY, DECIMAL, binary_word, decimal_finite, random_operand
+from rdq_tb.program import CONVERT_SHARE, RandomStream, StreamMix, move_in
 
 STREAM_OPS = int(os.environ.get("RDQ_FAULT_OPS", "40"))
 RUN_LIMIT = 4000
@@ -32,6 +33,27 @@ MIXES = {
     "div":  (dict(opcodes=(OP.DIV, OP.SQRT, OP.ADD)), 400, 12),
 }
 GENERAL_WINDOW = 160
+
+# Busy flops of the dividers (doc/checks/rdq_div.rst, section 6), logged
+# with each flip so that a run shows how many flips met an operation
+BUSY = {"ddiv": "u_div.u_ddiv.ddiv_busy", "bdiv": "u_div.u_bdiv.bdiv_busy"}
+
+
+# Share of registers set to a finite value of moderate exponent. The
+# testbench's own operand mix holds many zeros, specials and extreme
+# exponents, whose results hide most datapath flips.
+FINITE_SHARE = 0.8
+
+
+def finite_operand(rng, fmt):
+    if fmt in DECIMAL:
+        form = DECIMAL[fmt]
+        return decimal_finite(form, rng.getrandbits(1), rng.randint(1, form.max_coefficient),
+                              rng.randint(-2 * form.digits, 2 * form.digits))
+    form = BINARY[fmt]
+    bias = (1 << (form.exponent - 1)) - 1
+    return binary_word(form, rng.getrandbits(1), bias + rng.randint(-60, 60),
+                       rng.getrandbits(form.fraction))
 
 
 def parity(value):
@@ -78,6 +100,10 @@ class Recorder:
             return "hang"
         if "report mismatch" in message or "extra report" in message or "never arrived" in message:
             return "silent"
+        # An offered request must hold its fields, so a change of the store
+        # data while offered has reached the memory port.
+        if "memory request changed" in message:
+            return "silent"
         return "other"
 
     def _note(self, kind, message):
@@ -105,9 +131,20 @@ class Recorder:
 # One flip
 # ----------------------------------------------------------------------------
 def stream_for(flip, rng):
+    """Register set-up and stream. Registers reset to zero, and a divide of
+    zeros never enters the recurrence, so every register first takes an
+    operand in one of the stream's formats."""
     options, window, count = MIXES.get(flip["unit"], ({}, GENERAL_WINDOW, STREAM_OPS))
     mix = StreamMix(**{**GENERAL, **options})
-    return RandomStream(rng, mix).take(count), window
+    formats = [fmt for fmt in mix.formats if fmt in (FMT.D64, FMT.D128, FMT.B128)]
+    setup = []
+    for reg in range(NREG):
+        fmt = rng.choice(formats)
+        if rng.random() < FINITE_SHARE:
+            setup += move_in(reg, finite_operand(rng, fmt))
+        else:
+            setup += move_in(reg, random_operand(rng, fmt))
+    return setup, RandomStream(rng, mix).take(count), window
 
 
 async def restart(bench, recorder):
@@ -139,15 +176,20 @@ def registers(faults, model):
 async def run_flip(bench, faults, recorder, flip):
     rng = random.Random(flip["seed"])
     await restart(bench, recorder)
-    program, window = stream_for(flip, rng)
-    start = bench.cycle
-    bench.push(program)
-    target = start + 1 + rng.randrange(window)
+    setup, program, window = stream_for(flip, rng)
     record = {"id": flip["id"], "flop": flip["flop"], "bit": flip["bit"]}
     try:
+        bench.push(setup)
+        while bench.issue.busy:
+            await bench.wait_cycles(1)
+        start = bench.cycle
+        bench.push(program)
+        target = start + 1 + rng.randrange(window)
         while bench.cycle < target:
             await bench.wait_cycles(1)
         record["cycle"] = (await faults.flip(flip["flop"], flip["bit"])) - start
+        if flip["unit"] in BUSY:
+            record["busy"] = faults.value(BUSY[flip["unit"]])
         while recorder.first is None and not bench.quiet and bench.cycle < target + RUN_LIMIT:
             await bench.wait_cycles(1)
     except FaultError as error:
