@@ -12,9 +12,11 @@ from rdq_tb.bench import open_bench
 from rdq_tb.encodings import CAUSE, DEFS, FMT, NX, OP, RM, control_value
 from rdq_tb.faults import FaultInjector
 from rdq_tb.operands import D64, D128, binary128_exact, decimal_finite
-from rdq_tb.program import Instr, arith, load, move_in, read_out, store, unary, write_control
+from rdq_tb.program import (Instr, arith, from_host, load, move_in, read_out, store, unary,
+                            write_control)
 
-CHK = {name: DEFS[f"RDQ_CHK_{name}"] for name in ("ADD", "DMUL", "DFMA", "DDIV", "BDIV")}
+CHK = {name: DEFS[f"RDQ_CHK_{name}"] for name in ("ADD", "BMUL", "BFMA", "BCVT", "DMUL", "DFMA",
+                                                   "DDIV", "BDIV")}
 
 # Register plan
 D64_A, D64_B, D128_A, D128_B, B128_A, B128_B, ONE = 1, 2, 3, 4, 5, 6, 7
@@ -54,7 +56,9 @@ def younger(count, first=20):
 # is IS + 6 for a pipeline operation and k + 2 for an engine result. The
 # decimal multiplier (rdq_dmul.rst, sections 4 and 5) counts from L, the
 # dmul_last cycle, which is E4 - 1 for a multiply and E4 - 4 for an FMA.
-# The dividers (rdq_div.rst, sections 3.3, 4.3 and 5) count c from IS + 3.
+# The dividers (rdq_div.rst, sections 3.3, 4.3 and 5) count c from IS + 3,
+# and the binary multiplier (rdq_bmul.rst, sections 5 and 6) counts from
+# E2, which is IS + 2.
 ADD_CASES = (
     ("D64 ADD", arith(OP.ADD, FMT.D64, RM.RNE, D64_A, D64_B, RESULT),
      "u_add.u_e5.add_h0_e6", 37, 6),
@@ -66,6 +70,21 @@ ADD_CASES = (
      "u_add.u_e5.add_h0_e6", 45, k("DMUL16") + 2),
     ("B128 MUL product", arith(OP.MUL, FMT.B128, RM.RNE, B128_A, B128_B, RESULT),
      "u_add.u_e5.add_h0_e6", 70, k("BMUL") + 2),
+)
+
+BMUL_CASES = (
+    ("B128 MUL array", arith(OP.MUL, FMT.B128, RM.RNE, B128_A, B128_B, RESULT),
+     "u_bmul.bmul_acc_sum", 30, 2 + 4, ("BMUL",)),
+    ("B128 FMA array", Instr(OP.FMA, FMT.B128, RM.RNE, B128_A, B128_B, B128_A, RESULT),
+     "u_bmul.bmul_acc_sum", 41, 2 + 3, ("BMUL", "BFMA")),
+    ("B128 to D64 array", Instr(OP.CVTD64, FMT.B128, RM.RNE, B128_A, 0, 0, RESULT),
+     "u_bmul.bmul_acc_sum", 52, 2 + 10, ("BMUL",)),
+    ("B128 FMA fold", Instr(OP.FMA, FMT.B128, RM.RNE, B128_A, B128_B, B128_B, RESULT),
+     "u_bmul.u_fma.fma_f3_mag", 77, 2 + 9, ("BFMA",)),
+    ("D64 from integer", from_host(OP.CVTSF, FMT.D64, RM.RNE, 123456789012345, RESULT),
+     "u_bmul.u_cvt.cvt_bcd", 13, 2 + 4, ("BCVT",)),
+    ("D128 to B128 converter", Instr(OP.CVTB128, FMT.D128, RM.RNE, D128_A, 0, 0, RESULT),
+     "u_bmul.u_xcv.u_xd2b.xd2b_value", 66, 2 + 5, ("BCVT",)),
 )
 
 DMUL_CASES = (
@@ -132,6 +151,20 @@ async def test_residue_adder(dut):
     for name, instr, path, bit, offset in ADD_CASES:
         await flip_case(bench, faults, name, fresh(instr), path, bit, offset,
                         check_error(CHK["ADD"]))
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_residue_binary_multiplier(dut):
+    """A flipped accumulator of the binary multiplier array traps a B128
+    MUL with mask BMUL, a B128 FMA with BMUL and BFMA and a conversion to
+    decimal with BMUL. A flipped fold magnitude traps a B128 FMA with BFMA,
+    and a flipped converter flop traps an integer and a radix conversion
+    with BCVT."""
+    bench, faults = await open_fault_bench(dut, "test_residue_binary_multiplier")
+    for name, instr, path, bit, offset, checks in BMUL_CASES:
+        await flip_case(bench, faults, name, fresh(instr), path, bit, offset,
+                        check_error(*(CHK[check] for check in checks)))
     await bench.finish()
 
 
