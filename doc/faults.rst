@@ -88,6 +88,7 @@ lq       covered    load response data and parity               ``rdq_rf.rst`` 6
 cb       covered    completion buffer data and parity           ``rdq_iss.rst`` 4
 e1       covered    E1 operand flops and their parity           ``rdq_iss.rst`` 4
 add      covered    E5 and E6 adder flops                       ``rdq_add.rst`` 6
+bmul     covered    array, fold and converter flops             ``rdq_bmul.rst`` 6
 dmul     covered    multiples, accumulator, fold, addend        ``rdq_dmul.rst`` 5
 ddiv     covered    decimal divider operands and recurrence     ``rdq_div.rst`` 5
 bdiv     covered    binary divider operands and recurrence      ``rdq_div.rst`` 5
@@ -95,6 +96,7 @@ rf       uncovered  queue pointers, addresses and control       ``rdq_rf.rst`` 6
 iss      uncovered  report queue, tags, pass-through data,      ``rdq_iss.rst`` 4
                     control state
 add      uncovered  control, exponents, specials                ``rdq_add.rst`` 6
+bmul     uncovered  aligner output, windows, control            ``rdq_bmul.rst`` 7
 dmul     uncovered  operand capture, exponents, window          ``rdq_dmul.rst`` 6
 div      uncovered  selection, control, exponents, bundles      ``rdq_div.rst`` 6
 unp      uncovered  operand unpack                              ``interface.rst``
@@ -105,8 +107,9 @@ pak      uncovered  pack                                        ``interface.rst`
 
 The operand unpack, the aligner, the rounder and the pack are uncovered
 because section 16.3 of the interface specification names no check of
-them. The binary multiplier has no check document yet, so its flops are
-unlisted and the campaign makes no flip into them.
+them. The table marks whole flops, so a flop that is covered in part is
+counted as covered in full. The zero fill of ``u_bmul.bmul_mplier`` (bits
+125 to 108, never read) is such a part, and flips into it end masked.
 
 4  Classification
 =================
@@ -169,9 +172,8 @@ data in only a few cycles of a stream, so many covered flips end masked
 without meeting the check. The masked share therefore says little about the
 checks, and the silent count of the covered flops is the figure of interest.
 
-Flips into the binary multiplier are not made until its check document
-lists its covered flops. A flop added by a change and not yet named in
-``covered.txt`` is unlisted and is not flipped either.
+A flop added by a change and not yet named in ``covered.txt`` is unlisted
+and is not flipped.
 
 Each flip runs after a reset of the block, so a fault is never combined
 with state left by an earlier one. A run ends at the first deviation,

@@ -1026,6 +1026,12 @@ instead of forcing the check output.
        cycle of a D64 ``ADD``, a D128 ``SUB``, a B128 ``ADD`` and a D64
        and a B128 ``MUL`` product. ``CHK`` with ``ADD``, a younger store of
        the destination discarded.
+   * - ``test_residue_binary_multiplier``
+     - The array accumulator of the binary multiplier inverted in a B128
+       ``MUL``, a B128 ``FMA`` and a B128 to D64 conversion, the fold
+       magnitude in a B128 ``FMA``, and a converter flop in a ``CVTSF`` to
+       D64 and a D128 to B128 conversion. ``CHK`` with ``BMUL`` (and
+       ``BFMA`` for the FMA array flip), ``BFMA`` or ``BCVT``.
    * - ``test_residue_decimal_multiplier``
      - A multiple or the accumulator of the decimal multiplier inverted
        before its last use in a D64 and a D128 ``MUL``, and the fold
