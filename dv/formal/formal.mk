@@ -13,7 +13,7 @@ FORMAL_FOUND   := $(patsubst dv/formal/%.sby,%,$(wildcard dv/formal/*.sby))
 # run on few cores does not end on the report queue proof. A run missing
 # from the list still runs, after those named.
 FORMAL_LONG    := iss_rq iss_eng_rq iss_eng_sb iss_queue iss_sb iss_eng_cover iss_cover \
-                  res_w416
+                  res_w342 res_w256
 FORMAL_RUNS    := $(foreach run,$(FORMAL_LONG),$(filter $(run),$(FORMAL_FOUND))) \
                   $(filter-out $(FORMAL_LONG),$(FORMAL_FOUND))
 

@@ -8,7 +8,8 @@ from rdq_model.seeding import seeded
 
 SETTLE_NS = 1
 REPORT_LIMIT = 16
-WIDTHS = (113, 133, 136, 144, 341, 344, 416)
+WIDTHS = (18, 24, 64, 67, 80, 95, 102, 113, 115, 116, 118, 126, 136, 140, 144, 147, 148,
+          152, 256, 342)
 RANDOM_VALUES = 400
 
 
@@ -78,7 +79,7 @@ async def residues_at_design_widths(dut):
             await Timer(SETTLE_NS, unit="ns")
             outputs = _resolved(dut.res_out)
             thirds = _resolved(dut.res_mod3)
-            for slot in range(14):
+            for slot in range(2 * len(WIDTHS)):
                 width, signed = WIDTHS[slot // 2], slot % 2
                 number = field_value(value, width, signed, decimal)
                 expected = number % (9 if decimal else 15)

@@ -7,7 +7,7 @@ timeout 900
 smtbmc bitwuzla
 
 [script]
-read_slang -G WIDTH=341 --top rdq_res_fv rdq_res_fv.sv rdq_res.v
+read_slang -G WIDTH=140 --top rdq_res_fv rdq_res_fv.sv rdq_res.v
 prep -top rdq_res_fv
 
 [files]

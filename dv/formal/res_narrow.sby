@@ -1,0 +1,16 @@
+[options]
+mode bmc
+depth 1
+timeout 900
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --top rdq_res_narrow_fv rdq_res_narrow_fv.sv rdq_res_fv.sv rdq_res.v
+prep -top rdq_res_narrow_fv
+
+[files]
+dv/formal/rdq_res_narrow_fv.sv
+dv/formal/rdq_res_fv.sv
+rtl/rdq_res.v
