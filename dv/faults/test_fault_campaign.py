@@ -9,7 +9,7 @@ from pathlib import Path
 
 import cocotb
 
-from rdq_tb.agents import SIZE_BYTES, read
+from rdq_tb.agents import SIZE_BYTES
 from rdq_tb.bench import open_bench
 from rdq_tb.encodings import CAUSE, FMT, NREG, OP
 from rdq_tb.faults import REGISTER_DATA, REGISTER_PARITY, FaultError, FaultInjector
@@ -37,7 +37,6 @@ GENERAL_WINDOW = 160
 # Busy flops of the dividers (doc/checks/rdq_div.rst, section 6), logged
 # with each flip so that a run shows how many flips met an operation
 BUSY = {"ddiv": "u_div.u_ddiv.ddiv_busy", "bdiv": "u_div.u_bdiv.bdiv_busy"}
-
 
 # Share of registers set to a finite value of moderate exponent. The
 # testbench's own operand mix holds many zeros, specials and extreme
