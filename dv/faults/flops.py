@@ -36,6 +36,8 @@ def flop_bits(module):
     flops = defaultdict(set)
     for cell_name, cell in module["cells"].items():
         if cell["type"] not in FLOP_TYPES:
+            if "ff" in cell["type"] or "latch" in cell["type"]:
+                sys.exit(f"state cell {cell_name} of type {cell['type']} is not listed")
             continue
         if not cell_name.startswith(DRIVER):
             sys.exit(f"flop cell {cell_name} is not named after its register")
