@@ -41,7 +41,10 @@ starts one simulation per job with ``RDQ_FAULT_RUN`` defined and every flop
 starting from a random two-state value, and prints the summary, which is
 also written to ``build/faults/summary.txt``. Each job runs its share of the
 plan in one simulation, with a reset before every flip, and writes one line
-per flip to ``build/faults/run<n>/flips.jsonl``. The variables below set the
+per flip to ``build/faults/run<n>/flips.jsonl``. At the default size, on the
+tree without the checks and two jobs at a time on a shared machine,
+``make faults`` took 1,761 s of CPU time and 1,020 s of wall-clock time, so
+eight jobs on eight cores take a few minutes. The variables below set the
 campaign.
 
 =========================  =======  =========================================
@@ -179,6 +182,13 @@ Each flip runs after a reset of the block, so a fault is never combined
 with state left by an earlier one. A run ends at the first deviation,
 which leaves out faults whose damage would show only much later than the
 stream.
+
+The bound checkers are built with ``RDQ_FAULT_RUN``, but some of their
+assertions still judge state that a flip can change, for example
+``a_idle_zero`` of the divider checkers and ``a_eng_placeholder_owner`` of
+the issue unit. Every job then ends with exit code 1 and the target fails,
+whatever the classes. A run whose flips hit only the register file ends
+with exit code 0.
 
 The model knows nothing of the fault, so a run in which the block repairs
 an error, such as a bad store queue copy replaced by the good one, is
