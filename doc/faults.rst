@@ -43,8 +43,8 @@ also written to ``build/faults/summary.txt``. Each job runs its share of the
 plan in one simulation, with a reset before every flip, and writes one line
 per flip to ``build/faults/run<n>/flips.jsonl``. At the default size, on the
 tree without the checks and two jobs at a time on a shared machine,
-``make faults`` took 1,761 s of CPU time and 1,020 s of wall-clock time, so
-eight jobs on eight cores take a few minutes. The variables below set the
+``make faults`` took 1,761 s of CPU time and 1,020 s of wall-clock time. It
+was not run with eight jobs at a time. The variables below set the
 campaign.
 
 =========================  =======  =========================================
