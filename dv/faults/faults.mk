@@ -32,8 +32,10 @@ faults-plan: $(FAULT_DIR)/flops.txt
 # Runs
 # ----------------------------------------------------------------------------
 # Every job is one simulation of its share of the plan. Flops start from
-# random two-state values, so no datapath flop holds X when it is flipped,
-# and the checkers are built with RDQ_FAULT_RUN.
+# random two-state values, so no datapath flop holds X when it is flipped.
+# A flip in control state can fire a protocol assertion and end the whole
+# job, so the campaign leaves the bound checkers out and judges every run by
+# the model alone.
 $(FAULT_DIR)/run%/flips.jsonl: SIM_TIMEOUT = $(FAULT_TIMEOUT)
 $(FAULT_DIR)/run%/flips.jsonl: FORCE
 	@$(call need_tools,$(SIM_TOOL))
@@ -41,7 +43,7 @@ $(FAULT_DIR)/run%/flips.jsonl: FORCE
 	RDQ_FAULT_PLAN=$(CURDIR)/$(FAULT_DIR)/plan/job$*.json RDQ_FAULT_RESULTS=$(CURDIR)/$@ \
 	    PYTHONPATH=$(CURDIR)/dv/tb \
 	    $(SIM_RUN) $(@D) $(TOP) test_fault_campaign dv/faults $(call sim_define,RDQ_FAULT_RUN) \
-	    $(SIM_RANDOM_STATE) -I$(INCLUDE) -f $(TOP_LIST) -f $(CHK_LIST)
+	    $(SIM_RANDOM_STATE) -I$(INCLUDE) -f $(TOP_LIST)
 
 faults:
 	@$(MAKE) --no-print-directory faults-plan
