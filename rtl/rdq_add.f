@@ -8,3 +8,6 @@ rtl/rdq_add_e5.v
 rtl/rdq_add_lza.v
 rtl/rdq_pfx.v
 rtl/rdq_lzc.v
+rtl/rdq_add_res.v
+rtl/rdq_res.v
+rtl/rdq_res_mul.v

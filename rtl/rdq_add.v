@@ -57,7 +57,8 @@ module rdq_add (
     add_spec_class_e6,
     add_spec_sign_e6,
     add_spec_pay_e6,
-    add_spec_flags_e6
+    add_spec_flags_e6,
+    add_chk_e8
 );
   `include "rdq_defs.vh"
   `include "rdq_add.vh"
@@ -126,6 +127,8 @@ module rdq_add (
   output wire [RDQ_COEF_W-1:0] add_spec_pay_e6;
   output wire [RDQ_FLAG_W-1:0] add_spec_flags_e6;
 
+  output wire add_chk_e8;
+
   // ===========================================================================
   // E4
   // ===========================================================================
@@ -135,6 +138,9 @@ module rdq_add (
   // ---------------------------------------------------------------------------
   wire [RDQ_WIN_DIG-1:0] add_grp_gen_e4;
   wire [RDQ_WIN_DIG-1:0] add_grp_prop_e4;
+  wire add_dec_e4;
+  wire [RDQ_WIN_W-1:0] add_xi_e4;
+  wire [RDQ_WIN_W-1:0] add_ys_e4;
 
   // ---------------------------------------------------------------------------
   // E4 to E5 bundle
@@ -195,6 +201,9 @@ module rdq_add (
       .mul_spec_flags_e4(mul_spec_flags_e4),
       .add_grp_gen_e4   (add_grp_gen_e4),
       .add_grp_prop_e4  (add_grp_prop_e4),
+      .add_dec_e4       (add_dec_e4),
+      .add_xi_e4        (add_xi_e4),
+      .add_ys_e4        (add_ys_e4),
       .add_prop_e5      (add_prop_e5),
       .add_gen_e5       (add_gen_e5),
       .add_lza_e5       (add_lza_e5),
@@ -294,6 +303,35 @@ module rdq_add (
       .add_spec_sign_e6 (add_spec_sign_e6),
       .add_spec_pay_e6  (add_spec_pay_e6),
       .add_spec_flags_e6(add_spec_flags_e6)
+  );
+
+  // ===========================================================================
+  // Residue check, E4 to E8
+  // ===========================================================================
+  rdq_add_res u_res (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .iss_valid_e4   (iss_valid_e4),
+      .iss_opcode_e4  (iss_opcode_e4),
+      .mul_valid_e4   (mul_valid_e4),
+      .aln_spec_e4    (aln_spec_e4),
+      .mul_spec_e4    (mul_spec_e4),
+      .add_dec_e4     (add_dec_e4),
+      .add_xi_e4      (add_xi_e4),
+      .add_ys_e4      (add_ys_e4),
+      .add_grp_gen_e4 (add_grp_gen_e4),
+      .add_grp_prop_e4(add_grp_prop_e4),
+      .add_carry0_e5  (add_carry0_e5),
+      .add_carry1_e5  (add_carry1_e5),
+      .add_cout0_e5   (add_cout0_e5),
+      .add_cout1_e5   (add_cout1_e5),
+      .add_dec_e5     (add_dec_e5),
+      .add_h0_e6      (add_h0_e6),
+      .add_h1_e6      (add_h1_e6),
+      .add_hc_e6      (add_hc_e6),
+      .add_cout_e6    (add_cout_e6),
+      .add_cout1_e6   (add_cout1_e6),
+      .add_chk_e8     (add_chk_e8)
   );
 
 endmodule

@@ -36,6 +36,9 @@ module rdq_add_e4 (
     mul_spec_flags_e4,
     add_grp_gen_e4,
     add_grp_prop_e4,
+    add_dec_e4,
+    add_xi_e4,
+    add_ys_e4,
     add_prop_e5,
     add_gen_e5,
     add_lza_e5,
@@ -101,6 +104,9 @@ module rdq_add_e4 (
 
   output wire [RDQ_WIN_DIG-1:0] add_grp_gen_e4;
   output wire [RDQ_WIN_DIG-1:0] add_grp_prop_e4;
+  output wire add_dec_e4;
+  output wire [RDQ_WIN_W-1:0] add_xi_e4;
+  output wire [RDQ_WIN_W-1:0] add_ys_e4;
 
   output reg [RDQ_WIN_W-1:0] add_prop_e5;
   output reg [RDQ_WIN_DIG*(ADD_DIG_BITS-1)-1:0] add_gen_e5;
@@ -175,7 +181,7 @@ module rdq_add_e4 (
 
   wire add_dec_fmt_e4 = ~add_to_bin_e4 &
       ((iss_format_e4 == RDQ_FMT_D64) | (iss_format_e4 == RDQ_FMT_D128));
-  wire add_dec_e4 = ~(mul_valid_e4 & add_int_e4) & (add_dec_fmt_e4 | add_to_dec_e4);
+  assign add_dec_e4 = ~(mul_valid_e4 & add_int_e4) & (add_dec_fmt_e4 | add_to_dec_e4);
   // Narrowing from decimal128 rounds with the decimal64 parameters
   reg add_cvtn_e4;
 
@@ -469,7 +475,7 @@ module rdq_add_e4 (
     end
   endgenerate
 
-  wire [RDQ_WIN_W-1:0] add_xi_e4 = mul_valid_e4 ? add_mul_xi_e4 : add_aln_xi_e4;
+  assign add_xi_e4 = mul_valid_e4 ? add_mul_xi_e4 : add_aln_xi_e4;
 
   // ---------------------------------------------------------------------------
   // Carry-in choice
@@ -489,8 +495,6 @@ module rdq_add_e4 (
   // ---------------------------------------------------------------------------
   // Decimal: +6 per digit for an addition. For a subtraction the inverted
   // digit 15 - y already equals the nines' complement plus 6.
-  wire [RDQ_WIN_W-1:0] add_ys_e4;
-
   generate
     for (group = 0; group < RDQ_WIN_DIG; group = group + 1) begin : g_ypre
       wire [ADD_DIG_BITS-1:0] aln_digit = aln_y_e4[group*ADD_DIG_BITS+:ADD_DIG_BITS];

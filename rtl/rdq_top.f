@@ -36,6 +36,7 @@ rtl/rdq_add_e4.v
 rtl/rdq_add_e5.v
 rtl/rdq_add_lza.v
 rtl/rdq_pfx.v
+rtl/rdq_add_res.v
 rtl/rdq_rnd.v
 rtl/rdq_rnd_e6.v
 rtl/rdq_rnd_e7.v

@@ -721,6 +721,10 @@ module rdq_top (
   wire add_spec_sign_e6;
   wire [RDQ_COEF_W-1:0] add_spec_pay_e6;
   wire [RDQ_FLAG_W-1:0] add_spec_flags_e6;
+  // The issue unit takes the adder check in a later change
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire add_chk_e8;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   rdq_add u_add (
       .clk              (clk),
@@ -778,7 +782,8 @@ module rdq_top (
       .add_spec_class_e6(add_spec_class_e6),
       .add_spec_sign_e6 (add_spec_sign_e6),
       .add_spec_pay_e6  (add_spec_pay_e6),
-      .add_spec_flags_e6(add_spec_flags_e6)
+      .add_spec_flags_e6(add_spec_flags_e6),
+      .add_chk_e8       (add_chk_e8)
   );
 
   // --------------------------------------------------------------------------

@@ -26,3 +26,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rdq_pak.v" -match "*rnd_exp_e8*"
 // The engines share one start port list, and no divide reads the host
 // operand.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rdq_div.v" -match "*iss_host_e2*"
+
+// Carry bits of the residue adder
+// The modular sum in rdq_res keeps a fifth bit in its intermediate words,
+// which only some of its arms read.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdq_res.v" -match "*'eac'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdq_res.v" -match "*'nine'*"
