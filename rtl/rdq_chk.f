@@ -8,6 +8,7 @@ rtl/checkers/rdq_rf_chk.sv
 rtl/checkers/rdq_bdiv_chk.sv
 rtl/checkers/rdq_ddiv_chk.sv
 rtl/checkers/rdq_aln_chk.sv
+rtl/checkers/rdq_add_chk.sv
 rtl/checkers/rdq_rnd_chk.sv
 rtl/checkers/rdq_bmul_chk.sv
 rtl/checkers/rdq_dmul_chk.sv

@@ -145,6 +145,13 @@ bind rdq_dmul rdq_dmul_chk u_dmul_chk (
     .fold_zero   (u_fold.fold_zero)
 );
 
+bind rdq_add rdq_add_chk u_add_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .judged_e7 (u_res.res_valid_e7),
+    .add_chk_e8(add_chk_e8)
+);
+
 bind rdq_top rdq_top_chk u_top_chk (
     .clk          (clk),
     .rst_n        (rst_sync_n),
