@@ -104,6 +104,14 @@ in ``make test``.
        ``test_injection_positions``, ``test_end_around_carry``,
        ``test_multiplier_input``)
      - H0, H1 and HC against integer arithmetic
+   * - Adder residue check
+     - unit ``add`` (``test_residue_wrap``, ``test_residue_faults``,
+       ``test_residue_carry_node``, ``test_residue_special_path``, and every
+       other test of the unit), the bound assertion ``a_add_chk_quiet`` in
+       every top-level module
+     - ``add_chk_e8`` low in every fault-free cycle, and for flipped flops
+       exactly as the bench's model of the adder predicts
+       (``doc/checks/rdq_add.rst``)
    * - Conversions between the radixes
      - ``dv/model/tests`` (``test_radix_directed``, ``test_radix_random``,
        ``test_radix_tables``), unit ``xcv`` (``test_xcv_tables``,
