@@ -138,8 +138,17 @@ module rdq_add_res (
   reg [RDQ_WIN_DIG-1:0] res_node_gen_e5;
   reg [RDQ_WIN_DIG-1:0] res_node_prop_e5;
 
-  assign res_gen_row[0+:RDQ_WIN_DIG]  = add_grp_gen_e4;
-  assign res_prop_row[0+:RDQ_WIN_DIG] = add_grp_prop_e4;
+  // Synthesis shares equal gates, so the copy's levels get gates of their
+  // own (dont_touch), which stop at the group signals (keep).
+  (* keep = "true" *) wire [RDQ_WIN_DIG-1:0] res_grp_gen_e4 = add_grp_gen_e4;
+  (* keep = "true" *) wire [RDQ_WIN_DIG-1:0] res_grp_prop_e4 = add_grp_prop_e4;
+  (* dont_touch = "true" *) wire [RDQ_WIN_DIG-1:0] res_node_gen_e4;
+  (* dont_touch = "true" *) wire [RDQ_WIN_DIG-1:0] res_node_prop_e4;
+
+  assign res_gen_row[0+:RDQ_WIN_DIG] = res_grp_gen_e4;
+  assign res_prop_row[0+:RDQ_WIN_DIG] = res_grp_prop_e4;
+  assign res_node_gen_e4 = res_gen_row[RES_SPLIT*RDQ_WIN_DIG+:RDQ_WIN_DIG];
+  assign res_node_prop_e4 = res_prop_row[RES_SPLIT*RDQ_WIN_DIG+:RDQ_WIN_DIG];
 
   generate
     for (level = 1; level <= RES_LEVELS; level = level + 1) begin : g_level
@@ -180,12 +189,12 @@ module rdq_add_res (
     res_dec_e5  <= add_dec_e4;
   end
 
-  // The node copy must stay a register and a gate tree of its own, because
-  // synthesis would otherwise join it with the adder's equal nodes.
+  // The node copy must stay a register of its own, because synthesis would
+  // otherwise join it with the adder's equal nodes.
   (* dont_touch = "true" *)
   always @(posedge clk) begin
-    res_node_gen_e5  <= res_gen_row[RES_SPLIT*RDQ_WIN_DIG+:RDQ_WIN_DIG];
-    res_node_prop_e5 <= res_prop_row[RES_SPLIT*RDQ_WIN_DIG+:RDQ_WIN_DIG];
+    res_node_gen_e5  <= res_node_gen_e4;
+    res_node_prop_e5 <= res_node_prop_e4;
   end
 
   always @(posedge clk or negedge rst_n) begin
