@@ -151,9 +151,11 @@ The check computes levels 1 and 2 of the carry tree again from
 ``u_res.res_node_gen_e5`` and ``u_res.res_node_prop_e5``. In E5 the copy
 passes through levels 3 to 6 of its own, and its group carries for carry-in
 0 and 1 must equal those of the adder, ``{add_cout0_e5, add_carry0_e5[35:1]}``
-and ``{add_cout1_e5, add_carry1_e5[35:1]}``. The block that writes the copy
-carries the synthesis attribute ``dont_touch``, so that the copy is not
-joined with the adder's nodes. A flipped node that changes no group carry
+and ``{add_cout1_e5, add_carry1_e5[35:1]}``. The copy's levels 1 and 2 and
+its registers carry the synthesis attribute ``dont_touch``, and the group
+signals they start from carry ``keep``. Synthesis therefore builds the copy
+with gates and registers of its own, starting at the group signals, and does
+not join it with the adder's nodes. A flipped node that changes no group carry
 leaves the sums unchanged and is not reported.
 
 In binary, a flipped node that is the only source of a carry into an
@@ -315,8 +317,48 @@ through the carry chain inside the digit, and a change of 9 (decimal) or 15
 (binary) goes unseen. The fault test logs for each flop group how many flips
 changed a result without firing the check.
 
-8  Verification
-===============
+8  Cost
+=======
+
+The figures below come from ``make pnr UNIT=rdq_add``, run on the tree
+before the check and with it. Slack is in ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Synthesis cells
+     - Routed cells
+     - Area (um2)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+   * - before the check
+     - 8,527
+     - 10,520
+     - 1,197.0
+     - 423.7
+     - 29.1
+     - 816.7
+     - 9.9
+   * - with the check
+     - 15,867
+     - 18,018
+     - 2,009.1
+     - 70.9
+     - 34.5
+     - 799.8
+     - 9.9
+
+The worst setup path with the check is the E5 prediction tree, from
+``u_res.res_pair_e5`` to ``u_res.res_pred_e6``. The residue trees of E5 and
+E6 take most of their cycle at WC, and the pair residues of E4 follow the
+injection logic. The adder's own worst path before the check ran from
+``u_e4.add_lza_e5`` to ``u_e5.add_nsh_e6``.
+
+9  Verification
+==================
 
 ``make test-unit UNIT=add`` runs the adder bench, which checks that
 ``add_chk_e8`` stays low in every cycle of every fault-free test and that
