@@ -220,10 +220,10 @@ decimal integer conversions and the radix conversion block `rdq_bmul_xcv`,
 which holds the table, the serial multiplier and the radix converters. The
 budgets of the submodules' ports are measured from a synthesis of their unit
 by `make pnr-budgets`. The figures below are slack in ps from `make pnr`,
-and the wall time of each run with 2 threads. The runs of `rdq_dmul`,
-`rdq_div` and `rdq_iss` (its eleven parts and the whole unit) were made on
-this tree's RTL, the others on the RTL with the radix conversions, whose
-units are unchanged here. The ten unchanged parts of `rdq_iss` gave the same
+and the wall time of each run with 2 threads. The runs of `rdq_add`,
+`rdq_dmul`, `rdq_div` and `rdq_iss` (its eleven parts and the whole unit)
+were made on this tree's RTL, the others on the RTL with the radix
+conversions, whose units are unchanged here. The ten unchanged parts of `rdq_iss` gave the same
 figures in both runs. `rdq_dmul` stays under 40,000 cells with the fused
 multiply-add and runs whole.
 
@@ -243,7 +243,7 @@ multiply-add and runs whole.
 | rdq_rf           | 28,230          | 33,146       | 5,071.7    | 270.2    | 39.9    | 379.1    | 17.4    | 0   | 0        | pass   | 229           |
 | rdq_unp          | 2,441           | 2,924        | 329.4      | 245.7    | 32.3    | 324.7    | 23.3    | 0   | 0        | pass   | 40            |
 | rdq_aln          | 8,415           | 9,550        | 1,153.3    | 334.9    | 30.8    | 656.0    | 12.7    | 0   | 0        | pass   | 69            |
-| rdq_add          | 8,527           | 10,520       | 1,197.0    | 423.7    | 29.1    | 816.7    | 9.9     | 0   | 0        | pass   | 68            |
+| rdq_add          | 15,867          | 18,018       | 2,009.1    | 70.9     | 34.5    | 799.8    | 9.9     | 0   | 0        | pass   | 151           |
 | rdq_rnd          | 10,538          | 11,803       | 1,358.3    | 295.6    | 10.9    | 373.7    | 12.3    | 0   | 0        | pass   | 76            |
 | rdq_pak          | 703             | 1,017        | 94.7       | 189.6    | 81.3    | 1,028.5  | 45.8    | 0   | 0        | pass   | 35            |
 | rdq_bmul_arr     | 4,220           | 4,971        | 653.6      | 18.3     | 88.9    | 425.9    | 49.4    | 0   | 0        | pass   | 58            |
@@ -267,7 +267,7 @@ Timing and layout:
   at BC as well. Four runs end with hold slack below the 10 ps repair
   margin at BC, though positive: `rdq_iss_ctl` (9.5 ps, from
   `ctl_host_e2[24]` to its output), `rdq_add` (9.9 ps, from
-  `u_e5.add_hc_e6[92]` to the output `add_h0_e6[92]`), the whole-`rdq_iss`
+  `u_e4.add_pref_e5[1]` to `u_e5.add_pref_e6[1]`), the whole-`rdq_iss`
   check (9.8 ps, from `u_ctl.ctl_arith_q[1]` to `u_ctl.ctl_arith_q[2]`) and
   `rdq_dmul` (9.3 ps, from `u_fma.fma_eclamp[3]` to `u_fma.fma_efield[3]`,
   in the fused multiply-add's placement).
