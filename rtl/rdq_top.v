@@ -160,7 +160,7 @@ module rdq_top (
 
   // Residue check results
   wire [RDQ_CHK_W-1:0] eng_chk_e6;
-  wire add_chk_e8 = 1'b0;
+  wire add_chk_e8;
 
   // Engine control
   wire [RDQ_HOST_W-1:0] iss_host_e2;
@@ -818,7 +818,8 @@ module rdq_top (
       .add_spec_class_e6(add_spec_class_e6),
       .add_spec_sign_e6 (add_spec_sign_e6),
       .add_spec_pay_e6  (add_spec_pay_e6),
-      .add_spec_flags_e6(add_spec_flags_e6)
+      .add_spec_flags_e6(add_spec_flags_e6),
+      .add_chk_e8       (add_chk_e8)
   );
 
   // --------------------------------------------------------------------------
