@@ -31,7 +31,8 @@ module rdq_ddiv (
     ddiv_spec_class_e4,
     ddiv_spec_sign_e4,
     ddiv_spec_pay_e4,
-    ddiv_spec_flags_e4
+    ddiv_spec_flags_e4,
+    ddiv_chk_e6
 );
   `include "rdq_defs.vh"
 
@@ -129,6 +130,7 @@ module rdq_ddiv (
   output reg ddiv_spec_sign_e4;
   output reg [RDQ_COEF_W-1:0] ddiv_spec_pay_e4;
   output reg [RDQ_FLAG_W-1:0] ddiv_spec_flags_e4;
+  output wire ddiv_chk_e6;
 
   // ===========================================================================
   // Control
@@ -647,5 +649,31 @@ module rdq_ddiv (
     ddiv_spec_pay_e4   <= ddiv_spec_pay_e3 & {RDQ_COEF_W{ddiv_fire}};
     ddiv_spec_flags_e4 <= ddiv_spec_flags_e3 & {RDQ_FLAG_W{ddiv_fire}};
   end
+
+  // ===========================================================================
+  // Residue check
+  // ===========================================================================
+  // Special results and zero quotients skip the recurrence and are not judged
+  wire ddiv_judge = ~ddiv_spec_e3 & ~ddiv_zero_inf_e3 & ~ddiv_zero_fin_e3;
+
+  rdq_ddiv_res u_res (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .res_start_e2  (ddiv_start_e2),
+      .res_coef0_e2  (unp0_coef_e2),
+      .res_coef1_e2  (unp1_coef_e2),
+      .res_tail      (ddiv_tail),
+      .res_fire      (ddiv_fire),
+      .res_cancel    (iss_div_cancel),
+      .res_judge     (ddiv_judge),
+      .res_sqrt      (ddiv_sqrt),
+      .res_norm0     (ddiv_norm0_e3),
+      .res_norm1     (ddiv_norm1_e3),
+      .res_mult      (ddiv_mult_it),
+      .res_rem_tl    (ddiv_rem_tl),
+      .res_rem_neg_tl(ddiv_rem_neg_tl),
+      .res_quo_t2    (ddiv_quo_t2),
+      .res_chk_e6    (ddiv_chk_e6)
+  );
 
 endmodule

@@ -39,7 +39,8 @@ module rdq_div (
     div_spec_class_e4,
     div_spec_sign_e4,
     div_spec_pay_e4,
-    div_spec_flags_e4
+    div_spec_flags_e4,
+    div_chk_e6
 );
   `include "rdq_defs.vh"
 
@@ -88,6 +89,7 @@ module rdq_div (
   output wire div_spec_sign_e4;
   output wire [RDQ_COEF_W-1:0] div_spec_pay_e4;
   output wire [RDQ_FLAG_W-1:0] div_spec_flags_e4;
+  output wire [1:0] div_chk_e6;
 
   // ---------------------------------------------------------------------------
   // Early commit
@@ -131,6 +133,7 @@ module rdq_div (
   wire ddiv_spec_sign_e4;
   wire [RDQ_COEF_W-1:0] ddiv_spec_pay_e4;
   wire [RDQ_FLAG_W-1:0] ddiv_spec_flags_e4;
+  wire ddiv_chk_e6;
 
   rdq_ddiv u_ddiv (
       .clk               (clk),
@@ -162,7 +165,8 @@ module rdq_div (
       .ddiv_spec_class_e4(ddiv_spec_class_e4),
       .ddiv_spec_sign_e4 (ddiv_spec_sign_e4),
       .ddiv_spec_pay_e4  (ddiv_spec_pay_e4),
-      .ddiv_spec_flags_e4(ddiv_spec_flags_e4)
+      .ddiv_spec_flags_e4(ddiv_spec_flags_e4),
+      .ddiv_chk_e6       (ddiv_chk_e6)
   );
 
   // ---------------------------------------------------------------------------
@@ -240,5 +244,11 @@ module rdq_div (
       ({RDQ_COEF_W{bdiv_take}} & bdiv_spec_pay_e4);
   assign div_spec_flags_e4 = ({RDQ_FLAG_W{ddiv_take}} & ddiv_spec_flags_e4) |
       ({RDQ_FLAG_W{bdiv_take}} & bdiv_spec_flags_e4);
+
+  // ---------------------------------------------------------------------------
+  // Residue checks
+  // ---------------------------------------------------------------------------
+  // The decimal divider raises its bit two cycles after its hand-over cycle
+  assign div_chk_e6 = {1'b0, ddiv_chk_e6};
 
 endmodule

@@ -244,6 +244,10 @@ module rdq_top (
   wire [RDQ_FLAG_W-1:0] div_spec_flags_e4;
   wire div_ec_valid;
   wire div_ec_ok;
+  // The check report goes to the issue unit, which does not take it yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] div_chk_e6;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Issue reserves one engine result per E4 cycle, so the bundles are ORed,
   // each masked by its own valid.
@@ -658,7 +662,8 @@ module rdq_top (
       .div_spec_class_e4(div_spec_class_e4),
       .div_spec_sign_e4 (div_spec_sign_e4),
       .div_spec_pay_e4  (div_spec_pay_e4),
-      .div_spec_flags_e4(div_spec_flags_e4)
+      .div_spec_flags_e4(div_spec_flags_e4),
+      .div_chk_e6       (div_chk_e6)
   );
 
   rdq_aln u_aln (

@@ -298,5 +298,6 @@ bind rdq_ddiv rdq_ddiv_chk u_ddiv_chk (
     .ddiv_ideal      (ddiv_ideal_e3),
     .ddiv_low_t2     (ddiv_low_t2),
     .ddiv_exp_t2     (ddiv_exp_t2),
-    .ddiv_pref_t2    (ddiv_pref_t2)
+    .ddiv_pref_t2    (ddiv_pref_t2),
+    .ddiv_chk_e6     (ddiv_chk_e6)
 );

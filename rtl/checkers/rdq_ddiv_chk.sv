@@ -35,7 +35,8 @@ module rdq_ddiv_chk (
     ddiv_ideal,
     ddiv_low_t2,
     ddiv_exp_t2,
-    ddiv_pref_t2
+    ddiv_pref_t2,
+    ddiv_chk_e6
 );
 
   `include "rdq_defs.vh"
@@ -86,6 +87,7 @@ module rdq_ddiv_chk (
   input logic [RDQ_EXP_W-1:0] ddiv_low_t2;
   input logic [RDQ_EXP_W-1:0] ddiv_exp_t2;
   input logic [RDQ_EXP_W-1:0] ddiv_pref_t2;
+  input logic ddiv_chk_e6;
 
   // --------------------------------------------------------------------------
   // First reset
@@ -201,8 +203,29 @@ module rdq_ddiv_chk (
       ($past(rst_n) !== 1'b1) || ddiv_valid_e4 || (ddiv_bundle_e4 == '0));
 
   // --------------------------------------------------------------------------
+  // Residue check
+  // --------------------------------------------------------------------------
+  // A report comes only in E6, two cycles after the hand-over
+  a_chk_known :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !$isunknown(ddiv_chk_e6));
+
+  a_chk_in_e6 :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      ddiv_chk_e6 |-> $past(ddiv_valid_e4, 2));
+
+  // Every residue relation is exact, so a fault-free run never fails one
+`ifndef RDQ_FAULT_RUN
+  a_chk_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen) !ddiv_chk_e6);
+`endif
+
+  // --------------------------------------------------------------------------
   // Square root recurrence
   // --------------------------------------------------------------------------
+  // These and the result properties below judge datapath values, which a
+  // fault injection run flips on purpose, so such runs leave them out.
+`ifndef RDQ_FAULT_RUN
   // Remainder bound: -2S + u < W < 2S + u, with u one unit of the last digit
   a_root_rem_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
@@ -266,6 +289,7 @@ module rdq_ddiv_chk (
   assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       ddiv_fire && ddiv_sqrt && ddiv_finite && !ddiv_rem_zero_t2 |->
       ddiv_pref_t2 == ddiv_exp_t2);
+`endif
 
   // --------------------------------------------------------------------------
   // Cover points

@@ -17,6 +17,7 @@ module rdq_bdiv_chain (
     iss_format_e4,
     iss_rm_e4,
     div_valid_e4,
+    div_chk_e6,
     div_ec_valid,
     div_ec_ok,
     chain_valid_e8,
@@ -40,6 +41,7 @@ module rdq_bdiv_chain (
   input wire [RDQ_FMT_W-1:0] iss_format_e4;
   input wire [RDQ_RM_W-1:0] iss_rm_e4;
   output wire div_valid_e4;
+  output wire [1:0] div_chk_e6;
   output wire div_ec_valid;
   output wire div_ec_ok;
   output reg chain_valid_e8;
@@ -201,7 +203,8 @@ module rdq_bdiv_chain (
       .div_spec_class_e4(div_spec_class_e4),
       .div_spec_sign_e4 (div_spec_sign_e4),
       .div_spec_pay_e4  (div_spec_pay_e4),
-      .div_spec_flags_e4(div_spec_flags_e4)
+      .div_spec_flags_e4(div_spec_flags_e4),
+      .div_chk_e6       (div_chk_e6)
   );
 
   // ---------------------------------------------------------------------------

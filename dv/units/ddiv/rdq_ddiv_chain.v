@@ -12,6 +12,7 @@ module rdq_ddiv_chain (
     data1_e1,
     iss_div_cancel,
     ddiv_valid_e4,
+    ddiv_chk_e6,
     chain_valid_e8,
     pak_data_e8,
     pak_flags_e8
@@ -28,6 +29,7 @@ module rdq_ddiv_chain (
   input wire [RDQ_DATA_W-1:0] data1_e1;
   input wire iss_div_cancel;
   output wire ddiv_valid_e4;
+  output wire ddiv_chk_e6;
   output wire chain_valid_e8;
   output wire [RDQ_DATA_W-1:0] pak_data_e8;
   output wire [RDQ_FLAG_W-1:0] pak_flags_e8;
@@ -183,7 +185,8 @@ module rdq_ddiv_chain (
       .ddiv_spec_class_e4(ddiv_spec_class_e4),
       .ddiv_spec_sign_e4 (ddiv_spec_sign_e4),
       .ddiv_spec_pay_e4  (ddiv_spec_pay_e4),
-      .ddiv_spec_flags_e4(ddiv_spec_flags_e4)
+      .ddiv_spec_flags_e4(ddiv_spec_flags_e4),
+      .ddiv_chk_e6       (ddiv_chk_e6)
   );
 
   wire [RDQ_WIN_W-1:0] add_h0_e6;

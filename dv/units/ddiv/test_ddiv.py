@@ -164,7 +164,8 @@ async def run_stream(dut, ops, name, gap=0, cancels=()):
     later. cancels holds (index, delay): iss_div_cancel is pulsed delay
     cycles after that divide's IS cycle, and its result must never appear.
     Every cycle checks that ddiv_valid_e4 is high exactly k cycles after IS
-    of a divide that was not cancelled."""
+    of a divide that was not cancelled, and that the residue check never
+    fires, because every operation here is fault-free."""
     cancel_at = dict(cancels)
     cycle = 0
     for index, op in enumerate(ops):
@@ -195,11 +196,22 @@ async def run_stream(dut, ops, name, gap=0, cancels=()):
     timing_errors = []
     e1_at = {op["issue"] + 1: index for index, op in enumerate(ops)}
     valid_handle = PINS.handle(dut, "ddiv_valid_e4")._handle
+    chk_handle = PINS.handle(dut, "ddiv_chk_e6")._handle
+    alarms = []
+    # Final remainder signs, so that a stream can show it took the residue
+    # check through negative remainders, which wrap modulo 10^37
+    neg_handle = dut.u_ddiv.ddiv_rem_neg_t2._handle
+    signs = {"negative": 0, "other": 0}
     for now in range(1, end + 1):
         await FallingEdge(dut.clk)
         valid = int(valid_handle.get_signal_val_binstr(), 2)
         if valid != (now in valid_due):
             timing_errors.append(f"cycle {now}: ddiv_valid_e4={valid}, expected {int(now in valid_due)}")
+        if now in valid_due:
+            signs["negative" if neg_handle.get_signal_val_binstr() == "1" else "other"] += 1
+        if chk_handle.get_signal_val_binstr() != "0":
+            op = ops[valid_due[now - 2]]["text"] if now - 2 in valid_due else "no operation"
+            alarms.append(f"cycle {now}: ddiv_chk_e6={chk_handle.get_signal_val_binstr()} ({op})")
         if now in e8_due:
             op = ops[e8_due[now]]
             got = (PINS.read(dut, "pak_data_e8"), PINS.read(dut, "pak_flags_e8"))
@@ -220,14 +232,16 @@ async def run_stream(dut, ops, name, gap=0, cancels=()):
     for text, got, exp in failures[:10]:
         dut._log.error("%s\n  got      data=%#x flags=%#x\n  expected data=%#x flags=%#x",
                        text, got[0], got[1], exp[0], exp[1])
-    for line in timing_errors[:10]:
+    for line in timing_errors[:10] + alarms[:10]:
         dut._log.error(line)
-    dut._log.info("%s: %d results checked, %d mismatches, %d timing errors", name, checked,
-                  len(failures), len(timing_errors))
+    dut._log.info("%s: %d results checked, %d mismatches, %d timing errors, %d check alarms, "
+                  "final remainders %d negative and %d not", name, checked, len(failures),
+                  len(timing_errors), len(alarms), signs["negative"], signs["other"])
     assert not timing_errors, f"{len(timing_errors)} cycles with a wrong ddiv_valid_e4"
+    assert not alarms, f"{len(alarms)} cycles with a residue check alarm on a fault-free run"
     assert not failures, f"{len(failures)} of {checked} results differ"
     assert checked == len(e8_due)
-    return checked
+    return signs
 
 
 # ----------------------------------------------------------------------------
@@ -342,7 +356,8 @@ async def test_ddiv_lzc_pairs(dut):
                 a = finite(fmt_code, rng.getrandbits(1), coef_digits(rng, p - lzc_a), rng.randrange(-60, 60))
                 b = finite(fmt_code, rng.getrandbits(1), coef_digits(rng, p - lzc_b), rng.randrange(-60, 60))
                 ops.append(div_op(fmt_code, rng.choice(ALL_RM), a, b, f"lzc {lzc_a}/{lzc_b}"))
-    await run_stream(dut, ops, "lzc pairs")
+    signs = await run_stream(dut, ops, "lzc pairs")
+    assert signs["negative"] and signs["other"], "the stream needs final remainders of both signs"
 
 
 def limit_ops(rng, fmt_code):
@@ -665,7 +680,8 @@ async def test_sqrt_random(dut):
     count = sized(800, 240)
     ops = random_sqrt_ops(rng, defs.FMT_D64, count) + random_sqrt_ops(rng, defs.FMT_D128, count)
     rng.shuffle(ops)
-    await run_stream(dut, ops, "sqrt random")
+    signs = await run_stream(dut, ops, "sqrt random")
+    assert signs["negative"] and signs["other"], "the stream needs final remainders of both signs"
 
 
 @cocotb.test()
