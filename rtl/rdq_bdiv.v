@@ -28,7 +28,8 @@ module rdq_bdiv (
     bdiv_spec_class_e4,
     bdiv_spec_sign_e4,
     bdiv_spec_pay_e4,
-    bdiv_spec_flags_e4
+    bdiv_spec_flags_e4,
+    bdiv_chk_e6
 );
   `include "rdq_defs.vh"
 
@@ -113,6 +114,7 @@ module rdq_bdiv (
   output reg bdiv_spec_sign_e4;
   output wire [RDQ_COEF_W-1:0] bdiv_spec_pay_e4;
   output reg [RDQ_FLAG_W-1:0] bdiv_spec_flags_e4;
+  output wire bdiv_chk_e6;
 
   // The quotient leaves resolved, and binary has neither a preferred
   // exponent nor a NaN payload.
@@ -468,5 +470,28 @@ module rdq_bdiv (
     bdiv_sum_e4 <= {RDQ_WIN_W{bdiv_finish}} & bdiv_win;
     bdiv_exp_e4 <= {RDQ_EXP_W{bdiv_finish}} & (bdiv_zero ? {RDQ_EXP_W{1'b0}} : bdiv_exp);
   end
+
+  // ===========================================================================
+  // Residue check
+  // ===========================================================================
+  // Special results and zero quotients skip the recurrence and are not judged
+  rdq_bdiv_res u_res (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .res_start_e2(bdiv_start_e2),
+      .res_nsig0_e2(unp0_nsig_e2),
+      .res_nsig1_e2(unp1_nsig_e2),
+      .res_wide_e2 (bdiv_sqrt_e2 ? bdiv_odd_e2 : bdiv_less_e2),
+      .res_tail    (bdiv_tail),
+      .res_finish  (bdiv_finish),
+      .res_cancel  (iss_div_cancel),
+      .res_judge   (~bdiv_spec & ~bdiv_zero),
+      .res_sqrt    (bdiv_sqrt),
+      .res_d       (bdiv_d),
+      .res_rem     (bdiv_rem),
+      .res_rem_neg (bdiv_rem_neg),
+      .res_quot    (bdiv_quot),
+      .res_chk_e6  (bdiv_chk_e6)
+  );
 
 endmodule

@@ -14,5 +14,6 @@ rtl/rdq_lzc.v
 rtl/rdq_bdiv.v
 rtl/rdq_bdiv_step.v
 rtl/rdq_bdiv_sel.v
+rtl/rdq_bdiv_res.v
 rtl/rdq_res.v
 rtl/rdq_res_mul.v

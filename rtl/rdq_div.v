@@ -185,6 +185,7 @@ module rdq_div (
   wire bdiv_spec_sign_e4;
   wire [RDQ_COEF_W-1:0] bdiv_spec_pay_e4;
   wire [RDQ_FLAG_W-1:0] bdiv_spec_flags_e4;
+  wire bdiv_chk_e6;
 
   rdq_bdiv u_bdiv (
       .clk               (clk),
@@ -213,7 +214,8 @@ module rdq_div (
       .bdiv_spec_class_e4(bdiv_spec_class_e4),
       .bdiv_spec_sign_e4 (bdiv_spec_sign_e4),
       .bdiv_spec_pay_e4  (bdiv_spec_pay_e4),
-      .bdiv_spec_flags_e4(bdiv_spec_flags_e4)
+      .bdiv_spec_flags_e4(bdiv_spec_flags_e4),
+      .bdiv_chk_e6       (bdiv_chk_e6)
   );
 
   // ---------------------------------------------------------------------------
@@ -248,7 +250,7 @@ module rdq_div (
   // ---------------------------------------------------------------------------
   // Residue checks
   // ---------------------------------------------------------------------------
-  // The decimal divider raises its bit two cycles after its hand-over cycle
-  assign div_chk_e6 = {1'b0, ddiv_chk_e6};
+  // Each divider raises its own bit two cycles after its hand-over cycle
+  assign div_chk_e6 = {bdiv_chk_e6, ddiv_chk_e6};
 
 endmodule

@@ -75,3 +75,4 @@ rtl/rdq_ddiv_res.v
 rtl/rdq_bdiv.v
 rtl/rdq_bdiv_step.v
 rtl/rdq_bdiv_sel.v
+rtl/rdq_bdiv_res.v

@@ -9,7 +9,8 @@ module rdq_bdiv_chk (
     bdiv_busy,
     iss_div_cancel,
     bdiv_valid_e4,
-    bdiv_bundle_e4
+    bdiv_bundle_e4,
+    bdiv_chk_e6
 );
 
   `include "rdq_defs.vh"
@@ -25,6 +26,7 @@ module rdq_bdiv_chk (
   input logic iss_div_cancel;
   input logic bdiv_valid_e4;
   input logic [CHK_BUNDLE_W-1:0] bdiv_bundle_e4;
+  input logic bdiv_chk_e6;
 
   // --------------------------------------------------------------------------
   // First reset
@@ -68,6 +70,24 @@ module rdq_bdiv_chk (
   assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !$past(rst_n) || bdiv_valid_e4 || (bdiv_bundle_e4 == '0));
 
+  // --------------------------------------------------------------------------
+  // Residue check
+  // --------------------------------------------------------------------------
+  // A report comes only in E6, two cycles after the hand-over
+  a_chk_known :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !$isunknown(bdiv_chk_e6));
+
+  a_chk_in_e6 :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      bdiv_chk_e6 |-> $past(bdiv_valid_e4, 2));
+
+  // Every residue relation is exact, so a fault-free run never fails one
+`ifndef RDQ_FAULT_RUN
+  a_chk_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen) !bdiv_chk_e6);
+`endif
+
 endmodule
 
 bind rdq_bdiv rdq_bdiv_chk u_bdiv_chk (
@@ -86,5 +106,7 @@ bind rdq_bdiv rdq_bdiv_chk u_bdiv_chk (
       bdiv_spec_class_e4,
       bdiv_spec_sign_e4,
       bdiv_spec_flags_e4
-    })
+    }),
+    .bdiv_chk_e6   (bdiv_chk_e6)
 );
+

@@ -4,7 +4,7 @@
 UNIT_TOP   := rdq_bdiv_chain
 UNIT_SRCS  := $(CURDIR)/dv/units/bdiv/rdq_bdiv_chain.v rtl/checkers/rdq_bdiv_chk.sv \
               rtl/rdq_unp.v rtl/rdq_dpd_dec.v \
-              rtl/rdq_div.v rtl/rdq_div_ec.v rtl/rdq_bdiv.v rtl/rdq_bdiv_step.v rtl/rdq_bdiv_sel.v \
+              rtl/rdq_div.v rtl/rdq_div_ec.v rtl/rdq_bdiv.v rtl/rdq_bdiv_step.v rtl/rdq_bdiv_sel.v rtl/rdq_bdiv_res.v \
               $(sort $(wildcard rtl/rdq_ddiv*.v)) rtl/rdq_res.v rtl/rdq_res_mul.v \
               rtl/rdq_add.v rtl/rdq_add_e4.v rtl/rdq_add_e5.v rtl/rdq_add_lza.v rtl/rdq_pfx.v \
               rtl/rdq_rnd.v rtl/rdq_rnd_e6.v rtl/rdq_rnd_e7.v rtl/rdq_rnd_dec.v rtl/rdq_rnd_inc.v \
