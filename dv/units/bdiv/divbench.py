@@ -94,11 +94,15 @@ class DivOp:
         self.enables = enables
         self.issue = None
         self.cancelled = False
+        # Fault injection: the check bits due in E6, and whether the result
+        # may differ from the model
+        self.chk_expect = 0
+        self.faulty = False
 
     def expected(self):
         if self.opcode == defs.OP_DIV:
             return ops.execute(defs.OP_DIV, self.fmt, self.rm, self.a, self.b)
-        return ops.execute(defs.OP_SQRT, FMT_B128, self.rm, self.a)
+        return ops.execute(defs.OP_SQRT, self.fmt, self.rm, self.a)
 
     def text(self):
         name = "DIV" if self.opcode == defs.OP_DIV else "SQRT"
@@ -171,7 +175,18 @@ class Timeline:
         self.ops = []
         self.cancels = set()
         self.ec_check = ec_check
+        self.hooks = {}
         self.end = 0
+        self.alarms = 0
+        # Final remainder signs at the hand-over, by divider, so that a
+        # stream can show it took the residue checks through negative
+        # remainders
+        self.signs = {"decimal": [0, 0], "binary": [0, 0]}
+
+    def hook(self, cycle, action):
+        """action(dut) runs at the falling edge of cycle, after the outputs
+        of that cycle are read."""
+        self.hooks.setdefault(cycle, []).append(action)
 
     def add(self, op, issue):
         op.issue = issue
@@ -196,6 +211,8 @@ class Timeline:
                  if not any(op.issue + 2 == c for c in self.cancels)}
         by_e4 = {op.issue + K_DIV[op.fmt]: op for op in self.ops if not op.cancelled}
         by_e8 = {op.issue + LAT_DIV[op.fmt]: op for op in self.ops if not op.cancelled}
+        # The residue checks report in E6, two cycles after the hand-over
+        by_e6 = {cycle + 2: op for cycle, op in by_e4.items()}
         failures = []
         checked = 0
         ec_checked = 0
@@ -220,6 +237,19 @@ class Timeline:
                 if got != want:
                     failures.append(f"{op.text()} enables {op.enables:05b}: div_ec_ok {got}, "
                                     f"expected {want}")
+            if cycle in by_e4:
+                if by_e4[cycle].fmt == FMT_B128:
+                    neg = dut.u_div.u_bdiv.bdiv_rem_neg._handle.get_signal_val_binstr()
+                    self.signs["binary"][int(neg == "1")] += 1
+                else:
+                    neg = dut.u_div.u_ddiv.ddiv_rem_neg_t2._handle.get_signal_val_binstr()
+                    self.signs["decimal"][int(neg == "1")] += 1
+            chk = PINS.read(dut, "div_chk_e6")
+            want_chk = by_e6[cycle].chk_expect if cycle in by_e6 else 0
+            self.alarms += int(chk != 0)
+            if chk != want_chk:
+                failures.append(f"cycle {cycle}: div_chk_e6 {chk:02b}, expected {want_chk:02b}"
+                                + (f" for {by_e6[cycle].text()}" if cycle in by_e6 else ""))
             if cycle in by_e8:
                 op = by_e8[cycle]
                 checked += 1
@@ -227,10 +257,14 @@ class Timeline:
                 got_valid = PINS.read(dut, "chain_valid_e8")
                 data = PINS.read(dut, "pak_data_e8")
                 flags = PINS.read(dut, "pak_flags_e8")
-                if (got_valid, data, flags) != (1, outcome.result, outcome.flags):
+                wrong = (got_valid, data, flags) != (1, outcome.result, outcome.flags)
+                if wrong and not op.faulty:
                     failures.append(f"{op.text()}\n  got      {data:#034x} flags {flags:05b}"
                                     f"\n  expected {outcome.result:#034x} flags "
                                     f"{outcome.flags:05b}")
+
+            for action in self.hooks.get(cycle, ()):
+                action(dut)
 
             # Inputs of this cycle
             values = {}
@@ -249,7 +283,8 @@ class Timeline:
         for text in failures[:12]:
             dut._log.error("%s", text)
         dut._log.info("%s: %d results checked, %d early-commit decisions checked, "
-                      "%d mismatches", name, checked, ec_checked, len(failures))
+                      "%d mismatches, %d check reports, final remainders %s (other, negative)",
+                      name, checked, ec_checked, len(failures), self.alarms, self.signs)
         assert checked == len(by_e8)
         assert not failures, f"{len(failures)} mismatches in {name}"
         return checked

@@ -49,7 +49,9 @@ async def test_bdiv_random_div(dut):
     await start(dut)
     ops = [DivOp(DIV, rng.choice(ALL_RM), random_operand(rng), random_operand(rng))
            for _ in range(1200)]
-    await back_to_back(ops, rng).run(dut, "random DIV")
+    timeline = back_to_back(ops, rng)
+    await timeline.run(dut, "random DIV")
+    assert all(timeline.signs["binary"]), "the stream needs final remainders of both signs"
 
 
 @cocotb.test()
@@ -63,7 +65,9 @@ async def test_bdiv_random_sqrt(dut):
         if rng.random() < 0.05:
             a |= 1 << 127
         ops.append(DivOp(SQRT, rng.choice(ALL_RM), a))
-    await back_to_back(ops, rng).run(dut, "random SQRT")
+    timeline = back_to_back(ops, rng)
+    await timeline.run(dut, "random SQRT")
+    assert all(timeline.signs["binary"]), "the stream needs final remainders of both signs"
 
 
 # ----------------------------------------------------------------------------
@@ -296,4 +300,7 @@ async def test_div_wrapper_mixed(dut):
             form = forms[fmt]
             ops.append(DivOp(DIV, rng.choice(ALL_RM), random_decimal(rng, form),
                              random_decimal(rng, form), fmt=fmt))
-    await back_to_back(ops, rng).run(dut, "mixed DIV")
+    timeline = back_to_back(ops, rng)
+    await timeline.run(dut, "mixed DIV")
+    assert all(timeline.signs["decimal"]) and all(timeline.signs["binary"]), \
+        "the stream needs final remainders of both signs in both dividers"

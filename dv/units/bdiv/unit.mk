@@ -9,4 +9,8 @@ UNIT_SRCS  := $(CURDIR)/dv/units/bdiv/rdq_bdiv_chain.v rtl/checkers/rdq_bdiv_chk
               rtl/rdq_add.v rtl/rdq_add_e4.v rtl/rdq_add_e5.v rtl/rdq_add_lza.v rtl/rdq_pfx.v \
               rtl/rdq_rnd.v rtl/rdq_rnd_e6.v rtl/rdq_rnd_e7.v rtl/rdq_rnd_dec.v rtl/rdq_rnd_inc.v \
               rtl/rdq_lzc.v rtl/rdq_pak.v rtl/rdq_dpd_enc.v
-UNIT_TESTS := test_bdiv test_div_ec
+UNIT_TESTS := test_bdiv test_div_ec test_div_fault
+
+# The fault injection run leaves out the datapath assertions
+$(BUILD)/units/bdiv/test_div_fault/results.xml: bdiv_SRCS = -DRDQ_FAULT_RUN $(BDIV_SRCS)
+BDIV_SRCS := $(UNIT_SRCS)
