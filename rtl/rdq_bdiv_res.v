@@ -6,8 +6,8 @@ module rdq_bdiv_res (
     rst_n,
     res_start_e2,
     res_nsig0_e2,
-    res_nsig1_e2,
     res_wide_e2,
+    res_first,
     res_tail,
     res_finish,
     res_cancel,
@@ -28,8 +28,8 @@ module rdq_bdiv_res (
   input wire rst_n;
   input wire res_start_e2;
   input wire [SIG_W-1:0] res_nsig0_e2;
-  input wire [SIG_W-1:0] res_nsig1_e2;
   input wire res_wide_e2;
+  input wire res_first;
   input wire res_tail;
   input wire res_finish;
   input wire res_cancel;
@@ -42,12 +42,11 @@ module rdq_bdiv_res (
   output reg res_chk_e6;
 
   // ===========================================================================
-  // E2: operand residues
+  // E2: dividend or radicand
   // ===========================================================================
   // The first operand enters the remainder moved up 3 bits (res_wide_e2) or
   // 2, which multiplies its residue by 8 or 4.
   wire [3:0] res_nsig0_r;
-  wire [3:0] res_nsig1_r;
 
   rdq_res #(
       .WIDTH (SIG_W),
@@ -59,37 +58,51 @@ module rdq_bdiv_res (
       .res_mod3 ()
   );
 
-  rdq_res #(
-      .WIDTH (SIG_W),
-      .SIGNED(0)
-  ) u_nsig1 (
-      .res_dec  (1'b0),
-      .res_value(res_nsig1_e2),
-      .res_out  (res_nsig1_r),
-      .res_mod3 ()
-  );
-
   reg [3:0] res_cap0;
-  reg [3:0] res_cap1;
   reg res_wide;
 
   always @(posedge clk) begin
     if (res_start_e2) begin
       res_cap0 <= res_nsig0_r;
-      res_cap1 <= res_nsig1_r;
       res_wide <= res_wide_e2;
     end
   end
 
   // ===========================================================================
-  // Tail: remainder, quotient and held divisor
+  // Held divisor
+  // ===========================================================================
+  // The divisor register holds the significand 4 bits up, which leaves its
+  // residue unchanged. Its residue is captured in the first step and taken
+  // again in the tail. A square root never reads it, so it is compared only
+  // for a divide.
+  wire [3:0] res_d_r;
+
+  rdq_res #(
+      .WIDTH (W),
+      .SIGNED(0)
+  ) u_d (
+      .res_dec  (1'b0),
+      .res_value(res_d),
+      .res_out  (res_d_r),
+      .res_mod3 ()
+  );
+
+  reg [3:0] res_cap1;
+
+  always @(posedge clk) begin
+    if (res_first) begin
+      res_cap1 <= res_d_r;
+    end
+  end
+
+  // ===========================================================================
+  // Tail: remainder and quotient
   // ===========================================================================
   // The resolved remainder is a 118-bit two's complement word. Its top bit
   // weighs -2^117, and 2^118 is 4 modulo 15, which the signed generator
   // takes into account.
   wire [3:0] res_rem_r;
   wire [3:0] res_quot_r;
-  wire [3:0] res_d_r;
   wire [3:0] res_x_r;
 
   rdq_res #(
@@ -109,18 +122,6 @@ module rdq_bdiv_res (
       .res_dec  (1'b0),
       .res_value(res_quot),
       .res_out  (res_quot_r),
-      .res_mod3 ()
-  );
-
-  // The divisor sits 4 bits up, which leaves its residue unchanged. A
-  // square root never reads it, so it is compared only for a divide.
-  rdq_res #(
-      .WIDTH (W),
-      .SIGNED(0)
-  ) u_d (
-      .res_dec  (1'b0),
-      .res_value(res_d),
-      .res_out  (res_d_r),
       .res_mod3 ()
   );
 

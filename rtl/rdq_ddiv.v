@@ -659,9 +659,8 @@ module rdq_ddiv (
   rdq_ddiv_res u_res (
       .clk           (clk),
       .rst_n         (rst_n),
-      .res_start_e2  (ddiv_start_e2),
-      .res_coef0_e2  (unp0_coef_e2),
-      .res_coef1_e2  (unp1_coef_e2),
+      .res_setup     (ddiv_setup),
+      .res_pretail   (ddiv_busy & (ddiv_count == ddiv_last - {{(CNT_W - 2) {1'b0}}, 2'd2})),
       .res_tail      (ddiv_tail),
       .res_fire      (ddiv_fire),
       .res_cancel    (iss_div_cancel),

@@ -4,9 +4,8 @@
 module rdq_ddiv_res (
     clk,
     rst_n,
-    res_start_e2,
-    res_coef0_e2,
-    res_coef1_e2,
+    res_setup,
+    res_pretail,
     res_tail,
     res_fire,
     res_cancel,
@@ -25,14 +24,15 @@ module rdq_ddiv_res (
   localparam integer MDIG = 35;
   localparam integer MW = 4 * MDIG;
   localparam integer NMULT = 9;
+  localparam integer NTREE = 3;
+  localparam integer HALF_W = 4 * ((MDIG + 1) / 2);
   localparam integer RW = 148;
   localparam integer QW = 144;
 
   input wire clk;
   input wire rst_n;
-  input wire res_start_e2;
-  input wire [COEF_W-1:0] res_coef0_e2;
-  input wire [COEF_W-1:0] res_coef1_e2;
+  input wire res_setup;
+  input wire res_pretail;
   input wire res_tail;
   input wire res_fire;
   input wire res_cancel;
@@ -47,65 +47,14 @@ module rdq_ddiv_res (
   output reg res_chk_e6;
 
   // ===========================================================================
-  // E2: operand residues
+  // Held operands
   // ===========================================================================
-  // Taken from the unpacked coefficients, so that the normalize shift and
-  // the E3 registers are covered. A digit shift keeps a residue modulo 9.
-  wire [3:0] res_coef0_r;
-  wire [3:0] res_coef1_r;
-
-  rdq_res #(
-      .WIDTH (COEF_W),
-      .SIGNED(0)
-  ) u_coef0 (
-      .res_dec  (1'b1),
-      .res_value(res_coef0_e2),
-      .res_out  (res_coef0_r),
-      .res_mod3 ()
-  );
-
-  rdq_res #(
-      .WIDTH (COEF_W),
-      .SIGNED(0)
-  ) u_coef1 (
-      .res_dec  (1'b1),
-      .res_value(res_coef1_e2),
-      .res_out  (res_coef1_r),
-      .res_mod3 ()
-  );
-
-  reg [3:0] res_cap0;
-  reg [3:0] res_cap1;
-
-  always @(posedge clk) begin
-    if (res_start_e2) begin
-      res_cap0 <= res_coef0_r;
-      res_cap1 <= res_coef1_r;
-    end
-  end
-
-  // ===========================================================================
-  // Tail, first cycle: remainder and held operands
-  // ===========================================================================
-  // The check keeps its own copy of the remainder sign, so that a flip of
-  // the divider's copy, which picks the quotient, fails the relation.
-  // The resolved remainder is held modulo 10^37 and lies within 21 of zero
-  // in units of digit 34, so digit 36 is 9 exactly when it is negative.
-  // Taken as a signed field it has the residue of the true remainder.
-  wire [3:0] res_rem_r;
+  // The normalized operands stay in their E3 registers for the whole
+  // operation. Their residues are captured in the setup cycle, their only
+  // use, and taken again in the first tail cycle. A digit shift keeps a
+  // residue modulo 9, so the normalize shift needs no correction.
   wire [3:0] res_norm0_r;
   wire [3:0] res_norm1_r;
-  wire [4*NMULT-1:0] res_mult_r;
-
-  rdq_res #(
-      .WIDTH (RW),
-      .SIGNED(1)
-  ) u_rem (
-      .res_dec  (1'b1),
-      .res_value(res_rem_tl),
-      .res_out  (res_rem_r),
-      .res_mod3 ()
-  );
 
   rdq_res #(
       .WIDTH (COEF_W),
@@ -127,62 +76,142 @@ module rdq_ddiv_res (
       .res_mod3 ()
   );
 
-  genvar k;
-  generate
-    for (k = 0; k < NMULT; k = k + 1) begin : g_mult
-      rdq_res #(
-          .WIDTH (MW),
-          .SIGNED(0)
-      ) u_mult (
-          .res_dec  (1'b1),
-          .res_value(res_mult[k*MW+:MW]),
-          .res_out  (res_mult_r[4*k+:4]),
-          .res_mod3 ()
-      );
-    end
-  endgenerate
-
-  reg [3:0] res_rem_t2;
-  reg res_neg_t2;
-  reg [3:0] res_norm0_t2;
-  reg [3:0] res_norm1_t2;
-  reg [4*NMULT-1:0] res_mult_t2;
+  reg [3:0] res_cap0;
+  reg [3:0] res_cap1;
 
   always @(posedge clk) begin
-    if (res_tail) begin
-      res_rem_t2   <= res_rem_r;
-      res_neg_t2   <= res_rem_neg_tl;
-      res_norm0_t2 <= res_norm0_r;
-      res_norm1_t2 <= res_norm1_r;
-      res_mult_t2  <= res_mult_r;
+    if (res_setup) begin
+      res_cap0 <= res_norm0_r;
+      res_cap1 <= res_norm1_r;
     end
   end
 
   // ===========================================================================
-  // Tail, second cycle: held operand compare and quotient
+  // Divisor multiples
   // ===========================================================================
-  // Multiple k must be k times the divisor. A square root leaves the
-  // second operand unused, and its normalize shift may drop digits, so only
-  // the radicand is compared then.
-  wire [4*NMULT-1:0] res_mult_want;
-  wire [  NMULT-1:0] res_mult_bad;
+  // Three trees take three multiples each, in the two tail cycles and E4,
+  // when the steps no longer read them, and each compare follows one cycle
+  // later. Multiple k must be k times the divisor. The next operation loads
+  // the multiples and the divisor residue at the end of E5 at the earliest.
+  // Each tree is split in two halves with a register between, and the
+  // one-hot group select comes from flops, because a whole tree behind the
+  // 420-input mux does not fit one cycle.
+  reg [NTREE-1:0] res_group;
+  reg [1:0] res_compare;
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_group   <= {NTREE{1'b0}};
+      res_compare <= 2'b00;
+    end else begin
+      res_group   <= {res_fire, res_tail, res_pretail};
+      res_compare <= res_group[2:1];
+    end
+  end
+
+  wire [NTREE-1:0] res_group_bad;
+
+  genvar t;
   generate
-    for (k = 0; k < NMULT; k = k + 1) begin : g_want
-      localparam [3:0] FACTOR = k + 1;
+    for (t = 0; t < NTREE; t = t + 1) begin : g_group
+      localparam [3:0] FIRST = t + 1;
+      localparam [3:0] SECOND = t + 4;
+      localparam [3:0] THIRD = t + 7;
+      wire [MW-1:0] field = ({MW{res_group[0]}} & res_mult[t*MW+:MW]) |
+          ({MW{res_group[1]}} & res_mult[(3+t)*MW+:MW]) |
+          ({MW{res_group[2]}} & res_mult[(6+t)*MW+:MW]);
+      wire [3:0] factor = res_compare[1] ? THIRD : res_compare[0] ? SECOND : FIRST;
+      // The halves split on a digit boundary, 18 digits low and 17 high
+      wire [3:0] low;
+      wire [3:0] high;
+      wire [3:0] got;
+      wire [3:0] want;
+      reg [7:0] halves;
+
+      rdq_res #(
+          .WIDTH (HALF_W),
+          .SIGNED(0)
+      ) u_low (
+          .res_dec  (1'b1),
+          .res_value(field[HALF_W-1:0]),
+          .res_out  (low),
+          .res_mod3 ()
+      );
+
+      rdq_res #(
+          .WIDTH (MW - HALF_W),
+          .SIGNED(0)
+      ) u_high (
+          .res_dec  (1'b1),
+          .res_value(field[MW-1:HALF_W]),
+          .res_out  (high),
+          .res_mod3 ()
+      );
+
+      always @(posedge clk) begin
+        halves <= {high, low};
+      end
+
+      rdq_res #(
+          .WIDTH (8),
+          .SIGNED(0)
+      ) u_mult (
+          .res_dec  (1'b1),
+          .res_value(halves),
+          .res_out  (got),
+          .res_mod3 ()
+      );
+
       rdq_res_mul u_want (
           .res_dec(1'b1),
           .res_a  (res_cap1),
-          .res_b  (FACTOR),
-          .res_out(res_mult_want[4*k+:4])
+          .res_b  (factor),
+          .res_out(want)
       );
-      assign res_mult_bad[k] = res_mult_t2[4*k+:4] != res_mult_want[4*k+:4];
+
+      assign res_group_bad[t] = got != want;
     end
   endgenerate
 
-  wire res_held_bad = (res_norm0_t2 != res_cap0) |
-      (~res_sqrt & ((res_norm1_t2 != res_cap1) | (|res_mult_bad)));
+  wire res_mult_bad = |res_group_bad;
 
+  // ===========================================================================
+  // Tail, first cycle: remainder
+  // ===========================================================================
+  // The resolved remainder is held modulo 10^37 and lies within 21 of zero
+  // in units of digit 34, so digit 36 is 9 exactly when it is negative.
+  // Taken as a signed field it has the residue of the true remainder.
+  wire [3:0] res_rem_r;
+
+  rdq_res #(
+      .WIDTH (RW),
+      .SIGNED(1)
+  ) u_rem (
+      .res_dec  (1'b1),
+      .res_value(res_rem_tl),
+      .res_out  (res_rem_r),
+      .res_mod3 ()
+  );
+
+  // The check keeps its own copy of the remainder sign, so that a flip of
+  // the divider's copy, which picks the quotient, fails the relation. A
+  // square root leaves the second operand unused, and its normalize shift
+  // may drop digits, so only the radicand is compared then.
+  reg [3:0] res_rem_t2;
+  reg res_neg_t2;
+  reg res_held_bad_t2;
+
+  always @(posedge clk) begin
+    if (res_tail) begin
+      res_rem_t2 <= res_rem_r;
+      res_neg_t2 <= res_rem_neg_tl;
+      res_held_bad_t2 <= (res_norm0_r != res_cap0) | (~res_sqrt & (res_norm1_r != res_cap1));
+    end
+  end
+
+  // ===========================================================================
+  // Tail, second cycle: quotient
+  // ===========================================================================
   wire [3:0] res_quo_r;
 
   rdq_res #(
@@ -216,7 +245,7 @@ module rdq_ddiv_res (
     if (res_fire) begin
       res_sqrt_e4     <= res_sqrt;
       res_neg_e4      <= res_neg_t2;
-      res_held_bad_e4 <= res_held_bad;
+      res_held_bad_e4 <= res_held_bad_t2 | (~res_sqrt & res_mult_bad);
       res_quo_e4      <= res_quo_r;
       res_rem_e4      <= res_rem_t2;
       res_x_e4        <= res_cap0;
@@ -266,16 +295,25 @@ module rdq_ddiv_res (
   // ===========================================================================
   // E5 and E6
   // ===========================================================================
+  // The compares of the second and third multiple groups come in E4 and E5
   reg  res_bad_e5;
+  reg  res_live_e5;
+  reg  res_sqrt_e5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      res_bad_e5 <= 1'b0;
-      res_chk_e6 <= 1'b0;
+      res_bad_e5  <= 1'b0;
+      res_live_e5 <= 1'b0;
+      res_chk_e6  <= 1'b0;
     end else begin
-      res_bad_e5 <= res_live_e4 & res_bad_e4 & ~res_cancel;
-      res_chk_e6 <= res_bad_e5 & ~res_cancel;
+      res_bad_e5  <= res_live_e4 & (res_bad_e4 | (~res_sqrt_e4 & res_mult_bad)) & ~res_cancel;
+      res_live_e5 <= res_live_e4 & ~res_cancel;
+      res_chk_e6  <= (res_bad_e5 | (res_live_e5 & ~res_sqrt_e5 & res_mult_bad)) & ~res_cancel;
     end
+  end
+
+  always @(posedge clk) begin
+    res_sqrt_e5 <= res_sqrt_e4;
   end
 
 endmodule

@@ -206,6 +206,8 @@ set port_budgets {
         "OR at the top, then the E4 compound adder first half"
     rdq_div out {logic 200}  {div_ec_*}
         "completion buffer early-commit state"
+    rdq_div out {logic 300}  {div_chk_e6}
+        "residue check report into the completion buffer error state"
 }
 
 # Parts of rdq_iss and rdq_bmul, which are placed and routed apart.
