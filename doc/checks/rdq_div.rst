@@ -12,9 +12,10 @@ Divide Engine Residue Checks (rdq_div)
 Each divider of ``rdq_div`` checks every divide and square root it computes
 with one residue relation between its operands and its final quotient and
 remainder, and with a compare of its held operand registers against residues
-captured when the operands arrived. The decimal divider ``rdq_ddiv`` is
-checked modulo 9 by ``rdq_ddiv_res``, and the binary divider ``rdq_bdiv``
-modulo 15 by ``rdq_bdiv_res``. Every residue is formed by ``rdq_res`` and
+captured when the operands arrived or in the first cycle the divider holds
+them. The decimal divider ``rdq_ddiv`` is checked modulo 9 by
+``rdq_ddiv_res``, and the binary divider ``rdq_bdiv`` modulo 15 by
+``rdq_bdiv_res``. Every residue is formed by ``rdq_res`` and
 every product of residues by ``rdq_res_mul``.
 
 The checks read the remainder after the last step, so the carry-save digits
@@ -60,23 +61,18 @@ A digit shift does not change a residue modulo 9, so the normalize shifts, the
 dividend scaling by ten and the decimal64 root move need no correction. The
 fields are listed below.
 
-=============================  ======  ==========  ==============================
-Field                          Digits  Top digit   Wrap
-=============================  ======  ==========  ==============================
-dividend or radicand           34      10^33       none, captured in E2 from
-(``unp0_coef_e2``)                                 the unpacked coefficient
-divisor (``unp1_coef_e2``)     34      10^33       none, captured in E2
-resolved remainder             37      -10^36      held modulo 10^37, see below
-(``ddiv_rem_tl``)                      when 9
-selected quotient or root      36      10^35       none, it is below 10^36
-(``ddiv_quo_t2``)
-held dividend or radicand      34      10^33       none
-(``ddiv_norm0_e3``)
-held divisor                   34      10^33       none
-(``ddiv_norm1_e3``)
-multiple k of the divisor      35      10^34       none, k times the divisor is
-(``ddiv_mult_it``, 9 fields)                       below 10^35
-=============================  ======  ==========  ==============================
+========================  ==========================  ======  =========  =====================
+Signal                    Field                       Digits  Top digit  Wrap
+========================  ==========================  ======  =========  =====================
+``ddiv_rem_tl``           resolved remainder          37      -10^36     final sign, see below
+``ddiv_quo_t2``           selected quotient or root   36      10^35      none, below 10^36
+``ddiv_norm0_e3``         dividend or radicand        34      10^33      none
+``ddiv_norm1_e3``         divisor                     34      10^33      none
+``ddiv_mult_it``, k 1-9   multiple k of the divisor   35      10^34      none, below 10^35
+========================  ==========================  ======  =========  =====================
+
+The top digit of the remainder weighs -10^36 when it is 9. The dividend or
+radicand and the divisor are captured at count 0.
 
 The remainder is kept as digits and carries (``ddiv_rem_dig_it``,
 ``ddiv_rem_car_it``). Each step drops the carries out of digit 36, and the
@@ -126,21 +122,28 @@ Register                       Must equal                           Operations
 -------------
 
 Count c of the divider is cycle IS + 3 + c, and the bundle loads at count
-k - 4 (``RDQ_K_DDIV16`` or ``RDQ_K_DDIV34``). The steps end at count N, with
+k - 4 (``RDQ_K_DDIV16`` or ``RDQ_K_DDIV34``). The nine multiples share three
+residue trees, each split in two halves with a register between, so each
+group of three is compared one cycle after its trees read it. The next
+operation can load new multiples and a new divisor residue at the end of E5
+at the earliest, after the last of them is read. The steps end at count N, with
 N = 18 or 36 for a divide and 16 or 34 for a root (decimal64 or decimal128).
 The check runs in the cycles below.
 
 =================  ===========  ================================================
 Cycle              Count        Work
 =================  ===========  ================================================
-E2                 before 0     x and d captured from the unpacked coefficients
-tail, first        k - 5        residues of the resolved remainder, the held
-                                operands and the multiples registered, and the
-                                remainder sign copied
-tail, second       k - 4        held operands compared, residue of the selected
-                                quotient registered
-E4                 k - 3        relation evaluated, registered for E5
-E5                 k - 2        registered to ``ddiv_chk_e6``
+setup              0            x and d captured from the held operands
+tail, first        k - 5        residue of the resolved remainder registered,
+                                remainder sign copied, held operands compared,
+                                halves of multiples 1 to 3 registered
+tail, second       k - 4        multiples 1 to 3 compared, halves of 4 to 6
+                                registered, residue of the selected quotient
+                                registered
+E4                 k - 3        multiples 4 to 6 compared, halves of 7 to 9
+                                registered, relation evaluated
+E5                 k - 2        multiples 7 to 9 compared, report registered
+                                to ``ddiv_chk_e6``
 E6                 k - 1        report
 =================  ===========  ================================================
 
@@ -154,18 +157,16 @@ Every field is read in 4-bit groups. A binary shift by s bits multiplies a
 residue modulo 15 by 2^(s mod 4), and 2^w is 1 modulo 15 only when 4 divides
 w. The fields are listed below.
 
-==========================  ====  ===========  =================================
-Field                       Bits  Top bit      Wrap
-==========================  ====  ===========  =================================
-dividend or radicand        113   2^112        none, captured in E2
-(``unp0_nsig_e2``)
-divisor (``unp1_nsig_e2``)  113   2^112        none, captured in E2
-resolved remainder          118   -2^117       held modulo 2^118, see below
-(``bdiv_rem``)
-selected quotient or root   116   2^115        none, it is below 1
-(``bdiv_quot``)
-held divisor (``bdiv_d``)   118   2^117        none, the significand 4 bits up
-==========================  ====  ===========  =================================
+==================  ==========================  ====  =======  =====================
+Signal              Field                       Bits  Top bit  Wrap
+==================  ==========================  ====  =======  =====================
+``unp0_nsig_e2``    dividend or radicand        113   2^112    none
+``bdiv_rem``        resolved remainder          118   -2^117   final sign, see below
+``bdiv_quot``       selected quotient or root   116   2^115    none, below 1
+``bdiv_d``          divisor, 4 bits up          118   2^117    none
+==================  ==========================  ====  =======  =====================
+
+The dividend or radicand is captured in E2 and the divisor at count 0.
 
 The remainder is kept in carry-save form (``bdiv_ws``, ``bdiv_wc``) with 2
 integer and 116 fraction bits. Each step drops the carry out of bit 117, and
@@ -206,7 +207,8 @@ check runs in the cycles below.
 =================  ===========  ================================================
 Cycle              Count        Work
 =================  ===========  ================================================
-E2                 before 0     x, d and s captured
+E2                 before 0     x and s captured
+first step         0            d captured from the held divisor
 tail               58           residues of the resolved remainder, the selected
                                 quotient and the held divisor registered with
                                 the remainder sign
@@ -227,9 +229,9 @@ cycle of the decimal divider.
 ============================================  ====  ===========================
 Flop below ``rdq_top``                        Bits  Holds the operation's data
 ============================================  ====  ===========================
-``u_div.u_ddiv.ddiv_norm0_e3``                136   counts 0 to k - 5
-``u_div.u_ddiv.ddiv_norm1_e3``                136   counts 0 to k - 5
-``u_div.u_ddiv.ddiv_mult_it``                 1260  counts 1 to k - 5
+``u_div.u_ddiv.ddiv_norm0_e3``                136   counts 1 to k - 5
+``u_div.u_ddiv.ddiv_norm1_e3``                136   counts 1 to k - 5
+``u_div.u_ddiv.ddiv_mult_it``                 1260  counts 1 to k - 3
 ``u_div.u_ddiv.ddiv_rem_dig_it``              148   counts 1 to k - 5
 ``u_div.u_ddiv.ddiv_rem_car_it``              36    counts 1 to k - 5
 ``u_div.u_ddiv.ddiv_quo_it``                  144   counts 1 to k - 4
@@ -239,7 +241,7 @@ Flop below ``rdq_top``                        Bits  Holds the operation's data
 ``u_div.u_bdiv.bdiv_wc``                      118   counts 0 to 58
 ``u_div.u_bdiv.bdiv_q``                       118   counts 0 to 58
 ``u_div.u_bdiv.bdiv_qm``                      118   counts 0 to 58
-``u_div.u_bdiv.bdiv_d``                       118   counts 0 to 58
+``u_div.u_bdiv.bdiv_d``                       118   counts 1 to 58
 ============================================  ====  ===========================
 
 These are 2,595 flops, 2,005 in the decimal and 590 in the binary divider.
@@ -256,25 +258,21 @@ The flops of ``rdq_div`` that no residue covers are listed below, 1,099 in
 all. The hand-over bundle leaves through the E4 adder, whose own check is not
 part of this unit.
 
-======================================================  ====  ================
-Flops below ``u_div``                                   Bits  Kind
-======================================================  ====  ================
-``u_ddiv.ddiv_thr_pos_it``, ``ddiv_thr_neg_it``         204   selection
-``u_ddiv.ddiv_busy``, ``ddiv_d128``, ``ddiv_sqrt``,     9     control
-``ddiv_count``
-``u_ddiv`` E3 exponents, signs, classes, flags, odd     182   exponent,
-and zero flags, special payload                               control, special
-``u_ddiv.ddiv_exp_it``                                  16    exponent
-``u_ddiv.ddiv_rem_zero_t2``, ``ddiv_low_t2``,           35    rounding,
-``ddiv_drop_t2``, ``ddiv_far_t2``, ``ddiv_zero_pref_t2``      exponent
-``u_ddiv`` hand-over bundle (``ddiv_*_e4``)             325   bundle
-``u_bdiv.bdiv_mask``                                    118   digit place
-``u_bdiv.bdiv_busy``, ``bdiv_count``                    7     control
-``u_bdiv`` operation state, flags and exponent          28    control,
-                                                              exponent
-``u_bdiv`` hand-over bundle (``bdiv_*_e4``)             173   bundle
-``u_ec.div_ec_valid``, ``div_ec_ok``                    2     control
-======================================================  ====  ================
+==========================================================================  ====  ==================
+Flops below ``u_div``                                                       Bits  Kind
+==========================================================================  ====  ==================
+``u_ddiv.ddiv_thr_pos_it``, ``ddiv_thr_neg_it``                             204   digit selection
+``u_ddiv.ddiv_busy``, ``ddiv_d128``, ``ddiv_sqrt``, ``ddiv_count``          9     control
+``u_ddiv`` E3 registers other than ``ddiv_norm0_e3`` and ``ddiv_norm1_e3``  182   exponent, special
+``u_ddiv.ddiv_exp_it``                                                      16    exponent
+``u_ddiv`` tail flops other than ``ddiv_rem_neg_t2``                        35    rounding, exponent
+``u_ddiv`` hand-over bundle ``ddiv_*_e4``                                   325   bundle
+``u_bdiv.bdiv_mask``                                                        118   digit place
+``u_bdiv.bdiv_busy``, ``bdiv_count``                                        7     control
+``u_bdiv`` operation state, flags and exponent                              28    control, exponent
+``u_bdiv`` hand-over bundle ``bdiv_*_e4``                                   173   bundle
+``u_ec.div_ec_valid``, ``div_ec_ok``                                        2     control
+==========================================================================  ====  ==================
 
 A flip in a selection threshold or in ``bdiv_mask`` often still fails a
 relation, because it makes the quotient disagree with the remainder, but no
@@ -294,7 +292,9 @@ times the flip, so it is missed when the divisor is 0 modulo 9 (decimal) or
 modulo 15 (binary). A flip delta in the root moves it by delta (2S + delta),
 so it is missed when 2S + delta is 0 modulo the check. A flip in the held
 multiples or the held divisor is reported even when it aliases in the
-relation, because the held compare does not depend on the quotient.
+relation, because the held compare does not depend on the quotient. A flip
+of a held operand in its capture cycle (count 0) enters both the capture and
+the first use, so it is not seen.
 
 8  Verification
 ===============
