@@ -251,7 +251,7 @@ multiply-add and runs whole.
 | rdq_bmul_cvt     | 5,029           | 5,484        | 592.4      | 193.3    | 43.9    | 1,046.7  | 17.3    | 0   | 0        | pass   | 42            |
 | rdq_bmul_xcv     | 27,352          | 29,262       | 3,578.3    | 26.3     | 26.3    | 55.2     | 14.5    | 0   | 0        | pass   | 116           |
 | rdq_dmul         | 36,332          | 39,113       | 5,193.3    | 435.8    | 33.7    | 515.8    | 9.3     | 0   | 0        | pass   | 124           |
-| rdq_div          | 28,364          | 30,660       | 3,815.4    | 137.6    | 35.1    | 403.8    | 12.7    | 0   | 0        | pass   | 138           |
+| rdq_div          | 39,800          | 42,600       | 5,062.8    | 91.9     | 33.0    | 411.7    | 10.3    | 0   | 0        | pass   | 295           |
 | rdq_iss, whole   | 41,582          | 46,999       | 6,611.3    | 118.7    | 32.0    | 208.4    | 9.8     | 0   | 0        | pass   | 195           |
 | rdq_bmul, whole  | 56,067          | 60,668       | 7,372.7    | 257.2    | 40.0    | 463.0    | 12.3    | 0   | 0        | pass   | 219           |
 
@@ -279,12 +279,13 @@ Timing and layout:
   with the square root, the worst -151.6 ps from
   `u_div.u_ddiv.ddiv_quo_it[132]` to `u_div.u_ddiv.ddiv_rem_dig_it[6]`
   (46 levels), and the others in `rdq_bmul`. After repair the design meets
-  the clock by the layout estimate (99.3 ps), and the layout of `rdq_div`
-  meets setup with 137.6 ps to spare at WC. Synthesis trades spare time for
-  area, so this figure moves by up to about 200 ps between runs of nearly
-  identical RTL. Earlier trees gave -125.3 ps (radix conversions, from
-  `u_div.u_ddiv.ddiv_rem_car_it[33]`), -90.0 ps and -128.6 ps, and the
-  release RTL -194.2 ps.
+  the clock by the layout estimate (99.3 ps). Synthesis trades spare time
+  for area, so the figure before repair moves by up to about 200 ps between
+  runs of nearly identical RTL. Earlier trees gave -125.3 ps (radix
+  conversions, from `u_div.u_ddiv.ddiv_rem_car_it[33]`), -90.0 ps and
+  -128.6 ps, and the release RTL -194.2 ps. These full-design figures come
+  from the tree before the divider residue checks. The layout of `rdq_div`
+  with those checks meets setup with 91.9 ps to spare at WC (`make pnr`).
 - The parts of `rdq_bmul` on the last iteration's path meet setup at WC
   with the least margin: `rdq_bmul_arr` (18.3 ps), `rdq_bmul_fma` (23.4 ps)
   and `rdq_bmul_xcv` (26.3 ps). This path runs from `bmul_take_e2` through
