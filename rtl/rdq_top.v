@@ -258,6 +258,7 @@ module rdq_top (
   wire [RDQ_FLAG_W-1:0] div_spec_flags_e4;
   wire div_ec_valid;
   wire div_ec_ok;
+  wire [1:0] div_chk_e6;
 
   // Issue reserves one engine result per E4 cycle, so the bundles are ORed,
   // each masked by its own valid.
@@ -293,7 +294,7 @@ module rdq_top (
   assign eng_chk_e6[RDQ_CHK_ADD] = 1'b0;
   assign eng_chk_e6[RDQ_CHK_BCVT:RDQ_CHK_BMUL] = 3'b000;
   assign eng_chk_e6[RDQ_CHK_DFMA:RDQ_CHK_DMUL] = dmul_chk_e6;
-  assign eng_chk_e6[RDQ_CHK_BDIV:RDQ_CHK_DDIV] = 2'b00;
+  assign eng_chk_e6[RDQ_CHK_BDIV:RDQ_CHK_DDIV] = div_chk_e6;
   assign eng_chk_e6[RDQ_CHK_STORE] = 1'b0;
 
   // --------------------------------------------------------------------------
@@ -698,7 +699,8 @@ module rdq_top (
       .div_spec_class_e4(div_spec_class_e4),
       .div_spec_sign_e4 (div_spec_sign_e4),
       .div_spec_pay_e4  (div_spec_pay_e4),
-      .div_spec_flags_e4(div_spec_flags_e4)
+      .div_spec_flags_e4(div_spec_flags_e4),
+      .div_chk_e6       (div_chk_e6)
   );
 
   rdq_aln u_aln (

@@ -33,3 +33,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rdq_res.v" -match "*'eac'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rdq_res.v" -match "*'nine'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rdq_res_mul.v" -match "*'res_bin_eac'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rdq_res_mul.v" -match "*'res_dec_mod'*"
+
+// Divider residue checks
+// The checks compare residues modulo 9 or 15 and leave the modulo 3 output
+// of the generator open.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/rdq_*div_res.v" -match "*res_mod3*"

@@ -9,4 +9,4 @@ UNIT_TESTS := test_rf_random test_rf_directed test_rf_parity test_rf_fault
 
 # Fault injection
 # The injection tests leave out the assertions that an injected fault fires.
-$(BUILD)/units/rf/test_rf_fault/results.xml: rf_SRCS += +define+RDQ_FAULT_RUN
+$(BUILD)/units/rf/test_rf_fault/results.xml: rf_SRCS += $(call sim_define,RDQ_FAULT_RUN)

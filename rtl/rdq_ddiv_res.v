@@ -1,0 +1,319 @@
+// ============================================================================
+// rdq_ddiv_res.v : residue check of the decimal divide and root
+// ============================================================================
+module rdq_ddiv_res (
+    clk,
+    rst_n,
+    res_setup,
+    res_pretail,
+    res_tail,
+    res_fire,
+    res_cancel,
+    res_judge,
+    res_sqrt,
+    res_norm0,
+    res_norm1,
+    res_mult,
+    res_rem_tl,
+    res_rem_neg_tl,
+    res_quo_t2,
+    res_chk_e6
+);
+
+  localparam integer COEF_W = 136;
+  localparam integer MDIG = 35;
+  localparam integer MW = 4 * MDIG;
+  localparam integer NMULT = 9;
+  localparam integer NTREE = 3;
+  localparam integer HALF_W = 4 * ((MDIG + 1) / 2);
+  localparam integer RW = 148;
+  localparam integer QW = 144;
+
+  input wire clk;
+  input wire rst_n;
+  input wire res_setup;
+  input wire res_pretail;
+  input wire res_tail;
+  input wire res_fire;
+  input wire res_cancel;
+  input wire res_judge;
+  input wire res_sqrt;
+  input wire [COEF_W-1:0] res_norm0;
+  input wire [COEF_W-1:0] res_norm1;
+  input wire [NMULT*MW-1:0] res_mult;
+  input wire [RW-1:0] res_rem_tl;
+  input wire res_rem_neg_tl;
+  input wire [QW-1:0] res_quo_t2;
+  output reg res_chk_e6;
+
+  // ===========================================================================
+  // Held operands
+  // ===========================================================================
+  // The normalized operands stay in their E3 registers for the whole
+  // operation. Their residues are captured in the setup cycle, their only
+  // use, and taken again in the first tail cycle. A digit shift keeps a
+  // residue modulo 9, so the normalize shift needs no correction.
+  wire [3:0] res_norm0_r;
+  wire [3:0] res_norm1_r;
+
+  rdq_res #(
+      .WIDTH (COEF_W),
+      .SIGNED(0)
+  ) u_norm0 (
+      .res_dec  (1'b1),
+      .res_value(res_norm0),
+      .res_out  (res_norm0_r),
+      .res_mod3 ()
+  );
+
+  rdq_res #(
+      .WIDTH (COEF_W),
+      .SIGNED(0)
+  ) u_norm1 (
+      .res_dec  (1'b1),
+      .res_value(res_norm1),
+      .res_out  (res_norm1_r),
+      .res_mod3 ()
+  );
+
+  reg [3:0] res_cap0;
+  reg [3:0] res_cap1;
+
+  always @(posedge clk) begin
+    if (res_setup) begin
+      res_cap0 <= res_norm0_r;
+      res_cap1 <= res_norm1_r;
+    end
+  end
+
+  // ===========================================================================
+  // Divisor multiples
+  // ===========================================================================
+  // Three trees take three multiples each, in the two tail cycles and E4,
+  // when the steps no longer read them, and each compare follows one cycle
+  // later. Multiple k must be k times the divisor. The next operation loads
+  // the multiples and the divisor residue at the end of E5 at the earliest.
+  // Each tree is split in two halves with a register between, and the
+  // one-hot group select comes from flops, because a whole tree behind the
+  // 420-input mux does not fit one cycle.
+  reg [NTREE-1:0] res_group;
+  reg [1:0] res_compare;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_group   <= {NTREE{1'b0}};
+      res_compare <= 2'b00;
+    end else begin
+      res_group   <= {res_fire, res_tail, res_pretail};
+      res_compare <= res_group[2:1];
+    end
+  end
+
+  wire [NTREE-1:0] res_group_bad;
+
+  genvar t;
+  generate
+    for (t = 0; t < NTREE; t = t + 1) begin : g_group
+      localparam [3:0] FIRST = t + 1;
+      localparam [3:0] SECOND = t + 4;
+      localparam [3:0] THIRD = t + 7;
+      wire [MW-1:0] field = ({MW{res_group[0]}} & res_mult[t*MW+:MW]) |
+          ({MW{res_group[1]}} & res_mult[(3+t)*MW+:MW]) |
+          ({MW{res_group[2]}} & res_mult[(6+t)*MW+:MW]);
+      wire [3:0] factor = res_compare[1] ? THIRD : res_compare[0] ? SECOND : FIRST;
+      // The halves split on a digit boundary, 18 digits low and 17 high
+      wire [3:0] low;
+      wire [3:0] high;
+      wire [3:0] got;
+      wire [3:0] want;
+      reg [7:0] halves;
+
+      rdq_res #(
+          .WIDTH (HALF_W),
+          .SIGNED(0)
+      ) u_low (
+          .res_dec  (1'b1),
+          .res_value(field[HALF_W-1:0]),
+          .res_out  (low),
+          .res_mod3 ()
+      );
+
+      rdq_res #(
+          .WIDTH (MW - HALF_W),
+          .SIGNED(0)
+      ) u_high (
+          .res_dec  (1'b1),
+          .res_value(field[MW-1:HALF_W]),
+          .res_out  (high),
+          .res_mod3 ()
+      );
+
+      always @(posedge clk) begin
+        halves <= {high, low};
+      end
+
+      rdq_res #(
+          .WIDTH (8),
+          .SIGNED(0)
+      ) u_mult (
+          .res_dec  (1'b1),
+          .res_value(halves),
+          .res_out  (got),
+          .res_mod3 ()
+      );
+
+      rdq_res_mul u_want (
+          .res_dec(1'b1),
+          .res_a  (res_cap1),
+          .res_b  (factor),
+          .res_out(want)
+      );
+
+      assign res_group_bad[t] = got != want;
+    end
+  endgenerate
+
+  wire res_mult_bad = |res_group_bad;
+
+  // ===========================================================================
+  // Tail, first cycle: remainder
+  // ===========================================================================
+  // The resolved remainder is held modulo 10^37 and lies within 21 of zero
+  // in units of digit 34, so digit 36 is 9 exactly when it is negative.
+  // Taken as a signed field it has the residue of the true remainder.
+  wire [3:0] res_rem_r;
+
+  rdq_res #(
+      .WIDTH (RW),
+      .SIGNED(1)
+  ) u_rem (
+      .res_dec  (1'b1),
+      .res_value(res_rem_tl),
+      .res_out  (res_rem_r),
+      .res_mod3 ()
+  );
+
+  // The check keeps its own copy of the remainder sign, so that a flip of
+  // the divider's copy, which picks the quotient, fails the relation. A
+  // square root leaves the second operand unused, and its normalize shift
+  // may drop digits, so only the radicand is compared then.
+  reg [3:0] res_rem_t2;
+  reg res_neg_t2;
+  reg res_held_bad_t2;
+
+  always @(posedge clk) begin
+    if (res_tail) begin
+      res_rem_t2 <= res_rem_r;
+      res_neg_t2 <= res_rem_neg_tl;
+      res_held_bad_t2 <= (res_norm0_r != res_cap0) | (~res_sqrt & (res_norm1_r != res_cap1));
+    end
+  end
+
+  // ===========================================================================
+  // Tail, second cycle: quotient
+  // ===========================================================================
+  wire [3:0] res_quo_r;
+
+  rdq_res #(
+      .WIDTH (QW),
+      .SIGNED(0)
+  ) u_quo (
+      .res_dec  (1'b1),
+      .res_value(res_quo_t2),
+      .res_out  (res_quo_r),
+      .res_mod3 ()
+  );
+
+  reg res_live_e4;
+  reg res_sqrt_e4;
+  reg res_neg_e4;
+  reg res_held_bad_e4;
+  reg [3:0] res_quo_e4;
+  reg [3:0] res_rem_e4;
+  reg [3:0] res_x_e4;
+  reg [3:0] res_d_e4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_live_e4 <= 1'b0;
+    end else begin
+      res_live_e4 <= res_fire & res_judge;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (res_fire) begin
+      res_sqrt_e4     <= res_sqrt;
+      res_neg_e4      <= res_neg_t2;
+      res_held_bad_e4 <= res_held_bad_t2 | (~res_sqrt & res_mult_bad);
+      res_quo_e4      <= res_quo_r;
+      res_rem_e4      <= res_rem_t2;
+      res_x_e4        <= res_cap0;
+      res_d_e4        <= res_cap1;
+    end
+  end
+
+  // ===========================================================================
+  // E4: divide and root relations
+  // ===========================================================================
+  // The recurrence runs on the uncorrected quotient, one unit above the
+  // selected one when the remainder is negative. Every power of ten is 1
+  // modulo 9, so x = r + d q for a divide and x = r + q q for a root.
+  wire [3:0] res_qraw;
+  wire [3:0] res_prod;
+  wire [3:0] res_sum;
+
+  rdq_res #(
+      .WIDTH (8),
+      .SIGNED(0)
+  ) u_qraw (
+      .res_dec  (1'b1),
+      .res_value({3'd0, res_neg_e4, res_quo_e4}),
+      .res_out  (res_qraw),
+      .res_mod3 ()
+  );
+
+  rdq_res_mul u_prod (
+      .res_dec(1'b1),
+      .res_a  (res_sqrt_e4 ? res_qraw : res_d_e4),
+      .res_b  (res_qraw),
+      .res_out(res_prod)
+  );
+
+  rdq_res #(
+      .WIDTH (8),
+      .SIGNED(0)
+  ) u_sum (
+      .res_dec  (1'b1),
+      .res_value({res_prod, res_rem_e4}),
+      .res_out  (res_sum),
+      .res_mod3 ()
+  );
+
+  wire res_bad_e4 = res_held_bad_e4 | (res_sum != res_x_e4);
+
+  // ===========================================================================
+  // E5 and E6
+  // ===========================================================================
+  // The compares of the second and third multiple groups come in E4 and E5
+  reg  res_bad_e5;
+  reg  res_live_e5;
+  reg  res_sqrt_e5;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_bad_e5  <= 1'b0;
+      res_live_e5 <= 1'b0;
+      res_chk_e6  <= 1'b0;
+    end else begin
+      res_bad_e5  <= res_live_e4 & (res_bad_e4 | (~res_sqrt_e4 & res_mult_bad)) & ~res_cancel;
+      res_live_e5 <= res_live_e4 & ~res_cancel;
+      res_chk_e6  <= (res_bad_e5 | (res_live_e5 & ~res_sqrt_e5 & res_mult_bad)) & ~res_cancel;
+    end
+  end
+
+  always @(posedge clk) begin
+    res_sqrt_e5 <= res_sqrt_e4;
+  end
+
+endmodule

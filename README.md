@@ -284,12 +284,13 @@ Timing and layout:
   with the square root, the worst -151.6 ps from
   `u_div.u_ddiv.ddiv_quo_it[132]` to `u_div.u_ddiv.ddiv_rem_dig_it[6]`
   (46 levels), and the others in `rdq_bmul`. After repair the design meets
-  the clock by the layout estimate (99.3 ps), and the layout of `rdq_div`
-  meets setup with 137.6 ps to spare at WC. Synthesis trades spare time for
-  area, so this figure moves by up to about 200 ps between runs of nearly
-  identical RTL. Earlier trees gave -125.3 ps (radix conversions, from
-  `u_div.u_ddiv.ddiv_rem_car_it[33]`), -90.0 ps and -128.6 ps, and the
-  release RTL -194.2 ps.
+  the clock by the layout estimate (99.3 ps). Synthesis trades spare time
+  for area, so the figure before repair moves by up to about 200 ps between
+  runs of nearly identical RTL. Earlier trees gave -125.3 ps (radix
+  conversions, from `u_div.u_ddiv.ddiv_rem_car_it[33]`), -90.0 ps and
+  -128.6 ps, and the release RTL -194.2 ps. These full-design figures come
+  from the tree before the divider residue checks. The layout of `rdq_div`
+  with those checks meets setup with 91.9 ps to spare at WC (`make pnr`).
 - The parts of `rdq_bmul` on the last iteration's path meet setup at WC
   with the least margin: `rdq_bmul_arr` (18.3 ps), `rdq_bmul_fma` (23.4 ps)
   and `rdq_bmul_xcv` (26.3 ps). This path runs from `bmul_take_e2` through
