@@ -15,4 +15,8 @@ rtl/rdq_bmul_xsm.v
 rtl/rdq_bmul_xcv.v
 rtl/rdq_bmul_xcv_prod.v
 rtl/rdq_bmul_xcv_dec.v
+rtl/rdq_bmul_xres.v
 rtl/rdq_lzc.v
+rtl/rdq_bmul_res.v
+rtl/rdq_res.v
+rtl/rdq_res_mul.v

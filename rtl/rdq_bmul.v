@@ -45,7 +45,8 @@ module rdq_bmul (
     bmul_spec_class_e4,
     bmul_spec_sign_e4,
     bmul_spec_pay_e4,
-    bmul_spec_flags_e4
+    bmul_spec_flags_e4,
+    bmul_chk_e6
 );
   `include "rdq_defs.vh"
 
@@ -153,6 +154,7 @@ module rdq_bmul (
   output reg bmul_spec_sign_e4;
   output reg [RDQ_COEF_W-1:0] bmul_spec_pay_e4;
   output reg [RDQ_FLAG_W-1:0] bmul_spec_flags_e4;
+  output wire [2:0] bmul_chk_e6;
 
   // ===========================================================================
   // E1: start decode
@@ -572,6 +574,7 @@ module rdq_bmul (
   wire [BMUL_CLS_W-1:0] bmul_xcv_spec_class;
   wire bmul_xcv_spec_sign;
   wire [RDQ_FLAG_W-1:0] bmul_xcv_spec_flags;
+  wire bmul_xcv_chk_e6;
 
   rdq_bmul_xcv u_xcv (
       .clk           (clk),
@@ -603,8 +606,39 @@ module rdq_bmul (
       .xcv_spec      (bmul_xcv_spec),
       .xcv_spec_class(bmul_xcv_spec_class),
       .xcv_spec_sign (bmul_xcv_spec_sign),
-      .xcv_spec_flags(bmul_xcv_spec_flags)
+      .xcv_spec_flags(bmul_xcv_spec_flags),
+      .xcv_mcand_held(bmul_mcand),
+      .xcv_chk_e6    (bmul_xcv_chk_e6)
   );
+
+  // ===========================================================================
+  // Residue checks
+  // ===========================================================================
+  wire bmul_chk_bmul_e6;
+
+  rdq_bmul_res u_res (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .iss_flush    (iss_flush),
+      .res_take_e2  (bmul_take_e2),
+      .res_mcand_e2 (unp0_nsig_e2),
+      .res_mplier_e2(unp1_nsig_e2),
+      .res_busy     (bmul_busy),
+      .res_count    (bmul_count),
+      .res_last     (bmul_last),
+      .res_fma      (bmul_fma),
+      .res_cvt      (bmul_cvt),
+      .res_mcand    (bmul_mcand),
+      .res_mplier   (bmul_mplier[BMUL_STEP-1:0]),
+      .res_mprev    (bmul_mprev),
+      .res_acc_sum  (bmul_acc_sum),
+      .res_acc_carry(bmul_acc_carry),
+      .res_low_carry(bmul_low_carry),
+      .res_low      (bmul_low),
+      .res_fail_e6  (bmul_chk_bmul_e6)
+  );
+
+  assign bmul_chk_e6 = {2'b00, bmul_chk_bmul_e6 | bmul_xcv_chk_e6};
 
   // ===========================================================================
   // Hand-over to E4

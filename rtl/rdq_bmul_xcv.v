@@ -31,7 +31,9 @@ module rdq_bmul_xcv (
     xcv_spec,
     xcv_spec_class,
     xcv_spec_sign,
-    xcv_spec_flags
+    xcv_spec_flags,
+    xcv_mcand_held,
+    xcv_chk_e6
 );
   `include "rdq_defs.vh"
   `include "rdq_xcv.vh"
@@ -42,6 +44,7 @@ module rdq_bmul_xcv (
   localparam integer XCV_CLS_W = 3;
   localparam integer XCV_STEP = 18;
   localparam integer XCV_HIGH_W = 102;
+  localparam integer XCV_LOW_W = 152;
   localparam integer XCV_CNT_W = 6;
   localparam integer XCV_WIDE_W = 18;
   localparam integer XCV_POS_W = 8;
@@ -218,6 +221,9 @@ module rdq_bmul_xcv (
   output wire [XCV_CLS_W-1:0] xcv_spec_class;
   output wire xcv_spec_sign;
   output wire [RDQ_FLAG_W-1:0] xcv_spec_flags;
+
+  input wire [RDQ_BSIG_W-1:0] xcv_mcand_held;
+  output wire xcv_chk_e6;
 
   // ===========================================================================
   // E2: decode, exponents and table index
@@ -454,14 +460,21 @@ module rdq_bmul_xcv (
       .xtab_p_shift(xcv_tab_p_shift)
   );
 
+  wire [XCV_STEP-1:0] xcv_f_chunk;
+  wire xcv_f_prev;
+  wire [RDQ_XCV_P5_W-1:0] xcv_p_held;
+
   rdq_bmul_xsm u_xsm (
-      .clk      (clk),
-      .xsm_load (xcv_tab),
-      .xsm_step (xcv_step),
-      .xsm_f    (xcv_tab_f),
-      .xsm_p    (xcv_tab_p),
-      .xsm_chunk(xcv_chunk),
-      .xsm_prev (xcv_chunk_prev)
+      .clk        (clk),
+      .xsm_load   (xcv_tab),
+      .xsm_step   (xcv_step),
+      .xsm_f      (xcv_tab_f),
+      .xsm_p      (xcv_tab_p),
+      .xsm_chunk  (xcv_chunk),
+      .xsm_prev   (xcv_chunk_prev),
+      .xsm_f_chunk(xcv_f_chunk),
+      .xsm_f_prev (xcv_f_prev),
+      .xsm_p_held (xcv_p_held)
   );
 
   reg [RDQ_XCV_FEXP_W-1:0] xcv_fexp;
@@ -599,6 +612,8 @@ module rdq_bmul_xcv (
   wire xcv_zeros;
   wire xcv_ones;
   wire xcv_top2;
+  wire [XCV_LOW_W-1:0] xcv_low_held;
+  wire [XCV_HIGH_W-1:0] xcv_high_held;
 
   rdq_bmul_xcv_prod u_prod (
       .clk           (clk),
@@ -618,7 +633,9 @@ module rdq_bmul_xcv (
       .prod_win      (xcv_bin_win),
       .prod_zeros    (xcv_zeros),
       .prod_ones     (xcv_ones),
-      .prod_top2     (xcv_top2)
+      .prod_top2     (xcv_top2),
+      .prod_low_held (xcv_low_held),
+      .prod_high_held(xcv_high_held)
   );
 
   wire [RDQ_WIN_W-1:0] xcv_dec_win;
@@ -638,6 +655,35 @@ module rdq_bmul_xcv (
       .dec_win      (xcv_dec_win),
       .dec_exp      (xcv_dexp),
       .dec_long     (xcv_long)
+  );
+
+  // ===========================================================================
+  // Residue check of the product
+  // ===========================================================================
+  rdq_bmul_xres u_xres (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .iss_flush      (iss_flush),
+      .xres_tab       (xcv_tab),
+      .xres_tab_f     (xcv_tab_f),
+      .xres_tab_p     (xcv_tab_p),
+      .xres_mcand_load(xcv_mcand_load),
+      .xres_mcand_new (xcv_mcand),
+      .xres_step      (xcv_step),
+      .xres_f_chunk   (xcv_f_chunk),
+      .xres_f_prev    (xcv_f_prev),
+      .xres_clear     (xcv_clear),
+      .xres_iter      (xcv_iter),
+      .xres_s_chunk   (xcv_chunk),
+      .xres_s_prev    (xcv_chunk_prev),
+      .xres_drop      (xcv_low_held[XCV_STEP-1:0]),
+      .xres_last      (xcv_last),
+      .xres_p_held    (xcv_p_held),
+      .xres_m_held    (xcv_mcand_held),
+      .xres_low       (xcv_low_held),
+      .xres_high      (xcv_high_held),
+      .xres_done      (xcv_done),
+      .xres_fail_e6   (xcv_chk_e6)
   );
 
   // ===========================================================================

@@ -19,7 +19,9 @@ module rdq_bmul_xcv_prod (
     prod_win,
     prod_zeros,
     prod_ones,
-    prod_top2
+    prod_top2,
+    prod_low_held,
+    prod_high_held
 );
   `include "rdq_defs.vh"
   `include "rdq_xcv.vh"
@@ -78,6 +80,10 @@ module rdq_bmul_xcv_prod (
   output reg prod_ones;
   output reg prod_top2;
 
+  // Flops that the residue check reads
+  output wire [PROD_LOW_W-1:0] prod_low_held;
+  output wire [PROD_HIGH_W-1:0] prod_high_held;
+
   genvar bit_index;
 
   // ===========================================================================
@@ -99,6 +105,9 @@ module rdq_bmul_xcv_prod (
   end
 
   wire [PROD_W-1:0] prod_t = {prod_high, prod_low};
+
+  assign prod_low_held  = prod_low;
+  assign prod_high_held = prod_high;
 
   // ===========================================================================
   // Exact-run test

@@ -8,7 +8,10 @@ module rdq_bmul_xsm (
     xsm_f,
     xsm_p,
     xsm_chunk,
-    xsm_prev
+    xsm_prev,
+    xsm_f_chunk,
+    xsm_f_prev,
+    xsm_p_held
 );
   `include "rdq_defs.vh"
   `include "rdq_xcv.vh"
@@ -40,6 +43,11 @@ module rdq_bmul_xsm (
   output reg [XSM_STEP-1:0] xsm_chunk;
   output reg xsm_prev;
 
+  // Flops that the residue check reads
+  output wire [XSM_STEP-1:0] xsm_f_chunk;
+  output wire xsm_f_prev;
+  output wire [RDQ_XCV_P5_W-1:0] xsm_p_held;
+
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
@@ -49,6 +57,10 @@ module rdq_bmul_xsm (
   reg [XSM_ACC_W-1:0] xsm_acc_sum;
   reg [XSM_ACC_W-1:0] xsm_acc_carry;
   reg xsm_low_carry;
+
+  assign xsm_f_chunk = xsm_mplier[XSM_STEP-1:0];
+  assign xsm_f_prev  = xsm_mprev;
+  assign xsm_p_held  = xsm_mcand;
 
   genvar row;
 

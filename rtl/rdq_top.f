@@ -48,6 +48,7 @@ rtl/rdq_bmul_arr.v
 rtl/rdq_bmul_csa.v
 rtl/rdq_bmul_fma.v
 rtl/rdq_bmul_lza.v
+rtl/rdq_bmul_res.v
 rtl/rdq_bmul_cvt.v
 rtl/rdq_bmul_xtab.v
 rtl/rdq_bmul_xd2b.v
@@ -56,6 +57,7 @@ rtl/rdq_bmul_xsm.v
 rtl/rdq_bmul_xcv.v
 rtl/rdq_bmul_xcv_prod.v
 rtl/rdq_bmul_xcv_dec.v
+rtl/rdq_bmul_xres.v
 rtl/rdq_dmul.v
 rtl/rdq_dmul_mult.v
 rtl/rdq_dmul_sums.v

@@ -214,6 +214,10 @@ module rdq_top (
   wire bmul_spec_sign_e4;
   wire [RDQ_COEF_W-1:0] bmul_spec_pay_e4;
   wire [RDQ_FLAG_W-1:0] bmul_spec_flags_e4;
+  // Packed into eng_chk_e6 for issue when the check consumer is merged
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2:0] bmul_chk_e6;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wire dmul_valid_e4;
   wire [RDQ_WIN_W-1:0] dmul_sum_e4;
@@ -572,7 +576,8 @@ module rdq_top (
       .bmul_spec_class_e4(bmul_spec_class_e4),
       .bmul_spec_sign_e4 (bmul_spec_sign_e4),
       .bmul_spec_pay_e4  (bmul_spec_pay_e4),
-      .bmul_spec_flags_e4(bmul_spec_flags_e4)
+      .bmul_spec_flags_e4(bmul_spec_flags_e4),
+      .bmul_chk_e6       (bmul_chk_e6)
   );
 
   rdq_dmul u_dmul (

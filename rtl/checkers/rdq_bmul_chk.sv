@@ -39,7 +39,8 @@ module rdq_bmul_chk (
     carry_e4,
     cin_e4,
     exp_e4,
-    spec_e4
+    spec_e4,
+    chk_e6
 );
 
   `include "rdq_defs.vh"
@@ -103,6 +104,7 @@ module rdq_bmul_chk (
   input logic cin_e4;
   input logic [RDQ_EXP_W-1:0] exp_e4;
   input logic spec_e4;
+  input logic [2:0] chk_e6;
 
   // --------------------------------------------------------------------------
   // First reset
@@ -125,6 +127,7 @@ module rdq_bmul_chk (
   wire chk_live0_e2 = (op0_class_e2 == RDQ_CL_SUB) || (op0_class_e2 == RDQ_CL_NORM);
   wire chk_live1_e2 = (op1_class_e2 == RDQ_CL_SUB) || (op1_class_e2 == RDQ_CL_NORM);
 
+`ifndef RDQ_FAULT_RUN
   a_op0_normalized :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       start_e2 && chk_live0_e2 |-> op0_sig_e2[RDQ_BSIG_W-1]);
@@ -132,6 +135,7 @@ module rdq_bmul_chk (
   a_op1_normalized :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       start_e2 && chk_live1_e2 |-> op1_sig_e2[RDQ_BSIG_W-1]);
+`endif
 
   // --------------------------------------------------------------------------
   // Hand-over
@@ -205,6 +209,7 @@ module rdq_bmul_chk (
   // xcv_high bits 515 to 513 of the product.
   wire chk_s_top = xcv_chunk[1];
 
+`ifndef RDQ_FAULT_RUN
   a_xcv_table_lead :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       xcv_last && xcv_live |-> xcv_chunk[CHK_CHUNK_W-1:2] == 0 && xcv_chunk[1:0] != 0);
@@ -228,6 +233,7 @@ module rdq_bmul_chk (
   a_xcv_int_fits :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       xcv_align && xcv_live |-> xcv_int_top == 0);
+`endif
 
   // The integer has P + 1 or P + 2 digits after the run test
   wire [RDQ_WIN_W-1:0] chk_above = xcv_d32 ? CHK_ABOVE32 : xcv_d64 ? CHK_ABOVE64 :
@@ -241,9 +247,11 @@ module rdq_bmul_chk (
   assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       xcv_done && !xcv_live |-> xcv_exp == '0);
 
+`ifndef RDQ_FAULT_RUN
   a_xcv_digits :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       xcv_done && xcv_dec && xcv_live |-> (xcv_bcd & chk_above) == 0 && chk_digit_p);
+`endif
 
   // --------------------------------------------------------------------------
   // Binary128 conversion window at E4
@@ -269,6 +277,7 @@ module rdq_bmul_chk (
   wire chk_b128_live_e4 = valid_e4 && chk_b128_e4 && !spec_e4;
   wire chk_at_top_e4 = chk_b128_live_e4 && $signed(exp_e4) >= CHK_B128_TOP;
 
+`ifndef RDQ_FAULT_RUN
   a_xcv_b128_exp :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       chk_b128_live_e4 |-> $signed(exp_e4) <= CHK_B128_TOP);
@@ -277,6 +286,18 @@ module rdq_bmul_chk (
   assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       chk_at_top_e4 |-> !chk_w_e4[RDQ_WIN_W] &&
       !(chk_w_e4[RDQ_WIN_W-1] && &chk_w_e4[RDQ_WIN_W-2:CHK_B128_ROUND]));
+`endif
+
+  // --------------------------------------------------------------------------
+  // Residue checks
+  // --------------------------------------------------------------------------
+  // Every check is exact, so a fault-free run never raises a bit. Fault
+  // runs leave this out, because their injected flips must raise one.
+`ifndef RDQ_FAULT_RUN
+  a_no_check_alarm :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      chk_e6 == '0);
+`endif
 
 endmodule
 
@@ -319,5 +340,6 @@ bind rdq_bmul rdq_bmul_chk u_bmul_chk (
     .carry_e4    (bmul_carry_e4),
     .cin_e4      (bmul_cin_e4),
     .exp_e4      (bmul_exp_e4),
-    .spec_e4     (bmul_spec_e4)
+    .spec_e4     (bmul_spec_e4),
+    .chk_e6      (bmul_chk_e6)
 );

@@ -26,3 +26,16 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rdq_pak.v" -match "*rnd_exp_e8*"
 // The engines share one start port list, and no divide reads the host
 // operand.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rdq_div.v" -match "*iss_host_e2*"
+
+// Carry bits of the residue adders
+// The end-around carry and the modulo 9 correction leave their fifth bit
+// unread by construction.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdq_res.v" -match "*'eac'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdq_res.v" -match "*'nine'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdq_res_mul.v" -match "*'res_bin_eac'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdq_res_mul.v" -match "*'res_dec_mod'*"
+
+// Residue outputs of rdq_bmul_res
+// Only the modulo 15 residue is read in the binary checks.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/rdq_bmul_res.v" -match "*'res_mod3'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/rdq_bmul_xres.v" -match "*'res_mod3'*"

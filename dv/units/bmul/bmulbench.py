@@ -171,16 +171,22 @@ def drive(dut, op):
         PINS.write(dut, name, value)
 
 
-async def run_stream(dut, ops, name, flush_at=None, on_e4=None, spacing=INTERVAL):
+async def run_stream(dut, ops, name, flush_at=None, on_e4=None, spacing=INTERVAL, inject=None):
     """Issues the operations spacing cycles apart and checks every hand-over
     cycle and every E8 result. flush_at maps a cycle number to a flush pulse;
-    operations in flight at a flush are expected to vanish."""
+    operations in flight at a flush are expected to vanish. bmul_chk_e6 must
+    equal the operation's "chk" (0 unless given) two cycles after its
+    hand-over and be 0 in every other cycle. inject(dut, cycle, issued) runs
+    at each falling edge, with issued mapping an operation's index to its
+    issue cycle."""
     flush_at = set(flush_at or ())
     issue_cycle = {}
     expect_e4 = {}
     expect_e8 = {}
+    expect_chk = {}
     failures = []
     timing = []
+    alarms = []
     checked = 0
     cycle = 0
     index = 0
@@ -196,6 +202,13 @@ async def run_stream(dut, ops, name, flush_at=None, on_e4=None, spacing=INTERVAL
             timing.append((cycle, valid_e4, ctl_valid_e4, want_e4))
         if want_e4 and on_e4 is not None:
             on_e4(dut, expect_e4[cycle], failures)
+        # Residue checks: a bit only at the operation's E6 cycle
+        chk = PINS.read(dut, "bmul_chk_e6")
+        want_chk = expect_chk.pop(cycle, (0, None))
+        if chk != want_chk[0]:
+            alarms.append((cycle, chk, want_chk[0], want_chk[1]))
+        if inject is not None:
+            inject(dut, cycle, issue_cycle)
         if cycle in expect_e8:
             op = expect_e8.pop(cycle)
             checked += 1
@@ -211,6 +224,8 @@ async def run_stream(dut, ops, name, flush_at=None, on_e4=None, spacing=INTERVAL
             for e4 in [e for e in expect_e4 if e > cycle]:
                 expect_e8.pop(e4 + 4, None)
                 del expect_e4[e4]
+            for e6 in [e for e in expect_chk if e > cycle]:
+                del expect_chk[e6]
         if index < len(ops) and cycle >= next_issue and not flush:
             op = ops[index]
             drive(dut, op)
@@ -218,6 +233,7 @@ async def run_stream(dut, ops, name, flush_at=None, on_e4=None, spacing=INTERVAL
             issue_cycle[index] = cycle
             expect_e4[cycle + k] = op
             expect_e8[cycle + k + 4] = op
+            expect_chk[cycle + k + 2] = (op.get("chk", 0), op.get("text"))
             index += 1
             next_issue = cycle + spacing
         cycle += 1
@@ -227,8 +243,11 @@ async def run_stream(dut, ops, name, flush_at=None, on_e4=None, spacing=INTERVAL
     for entry in timing[:5]:
         dut._log.error("hand-over timing at cycle %d: engine %d, reservation %d, expected %d",
                        *entry)
-    dut._log.info("%s: %d results checked, %d mismatches, %d timing errors", name, checked,
-                  len(failures), len(timing))
+    for entry in alarms[:5]:
+        dut._log.error("bmul_chk_e6 at cycle %d is %d, expected %d (%s)", *entry)
+    dut._log.info("%s: %d results checked, %d mismatches, %d timing errors, %d check errors",
+                  name, checked, len(failures), len(timing), len(alarms))
     assert not timing, f"{len(timing)} cycles with a wrong hand-over"
+    assert not alarms, f"{len(alarms)} cycles with a wrong bmul_chk_e6"
     assert not failures, f"{len(failures)} of {checked} results differ"
     return checked

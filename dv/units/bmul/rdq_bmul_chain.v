@@ -15,6 +15,7 @@ module rdq_bmul_chain (
     iss_flush,
     ctl_valid_e4,
     bmul_valid_e4,
+    bmul_chk_e6,
     bmul_sum_e4,
     bmul_carry_e4,
     bmul_cin_e4,
@@ -44,6 +45,7 @@ module rdq_bmul_chain (
   input wire iss_flush;
   output wire ctl_valid_e4;
   output wire bmul_valid_e4;
+  output wire [2:0] bmul_chk_e6;
   output wire [RDQ_WIN_W-1:0] bmul_sum_e4;
   output wire [RDQ_WIN_W-1:0] bmul_carry_e4;
   output wire bmul_cin_e4;
@@ -279,7 +281,8 @@ module rdq_bmul_chain (
       .bmul_spec_class_e4(bmul_spec_class_e4),
       .bmul_spec_sign_e4 (bmul_spec_sign_e4),
       .bmul_spec_pay_e4  (bmul_spec_pay_e4),
-      .bmul_spec_flags_e4(bmul_spec_flags_e4)
+      .bmul_spec_flags_e4(bmul_spec_flags_e4),
+      .bmul_chk_e6       (bmul_chk_e6)
   );
 
   // ---------------------------------------------------------------------------

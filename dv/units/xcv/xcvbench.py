@@ -56,6 +56,8 @@ HOLD = {opcode: LATENCY[opcode] - 4 for opcode in DESTINATION}
 HOLD.update({defs.OP_MUL: defs.II_BMUL, defs.OP_FMA: defs.II_BMUL})
 
 MONITORED = ("bmul_valid_e4", "ctl_valid_e4", "ctl_valid_e8")
+# Bench cycle of an operation's E2 (take) cycle after its IS drive
+TAKE = 2
 RESULT_LINES = 20
 TIMING_LINES = 10
 
@@ -165,6 +167,39 @@ class PulseLog:
             self.cycles.update(range(first, self.cycle_now()))
 
 
+class CheckLog:
+    """Cycles in which bmul_chk_e6 is not zero, with its value, taken from
+    its changes in the way PulseLog takes its edges."""
+
+    def __init__(self, dut, origin, period):
+        self.signal = dut.bmul_chk_e6
+        self.origin = origin
+        self.period = period
+        self.cycles = {}
+
+    def cycle_now(self):
+        return int((get_sim_time("step") - self.origin) // self.period) + 1
+
+    async def watch(self):
+        value = sample_handle(self.signal)
+        first = self.cycle_now()
+        while True:
+            await self.signal.value_change
+            now = self.cycle_now()
+            if value != 0:
+                for cycle in range(first, now):
+                    self.cycles[cycle] = value
+            value = sample_handle(self.signal)
+            first = now
+
+
+def flip(dut, path, bit):
+    handle = dut
+    for part in path.split("."):
+        handle = getattr(handle, part)
+    handle.value = int(handle.value) ^ (1 << bit)
+
+
 def sample_handle(signal):
     bits = signal._handle.get_signal_val_binstr()
     return int(bits, 2) if set(bits) <= {"0", "1"} else None
@@ -196,7 +231,15 @@ async def run_conversions(dut, ops, name):
     for cycle, op in zip(issue, ops):
         events.setdefault(cycle, []).append(("issue", op))
         events.setdefault(cycle + 1, []).append(("idle", None))
-        events.setdefault(cycle + LATENCY[op["opcode"]], []).append(("check", op))
+        # A flipped operation is judged by its check bit alone
+        if "flip" in op:
+            offset = op["flip"][2]
+            events.setdefault(cycle + TAKE, []).append(("take", op))
+            events.setdefault(cycle + TAKE + offset, []).append(("flip", op))
+        done = "wait" if "flip" in op else "check"
+        events.setdefault(cycle + LATENCY[op["opcode"]], []).append((done, op))
+        if "probe" in op:
+            events.setdefault(cycle + TAKE + op["probe"][0], []).append(("probe", op))
 
     # Cycle 0 is the falling edge at which the stream starts
     await FallingEdge(dut.clk)
@@ -205,6 +248,8 @@ async def run_conversions(dut, ops, name):
     period = get_sim_time("step") - origin
     logs = {signal: PulseLog(dut, signal, origin, period) for signal in MONITORED}
     watchers = [cocotb.start_soon(log.watch()) for log in logs.values()]
+    checks = CheckLog(dut, origin, period)
+    watchers.append(cocotb.start_soon(checks.watch()))
 
     failures = []
     cycle = 1
@@ -215,6 +260,13 @@ async def run_conversions(dut, ops, name):
         for kind, op in actions:
             if kind == "check":
                 check_result(dut, op, failures)
+            elif kind == "take" and int(dut.u_bmul.bmul_take_e2.value) == 0 and \
+                    int(dut.u_bmul.u_xcv.xcv_take_e2.value) == 0:
+                failures.append(f"{op_label(op)}: no take cycle at IS+{TAKE}")
+            elif kind == "flip":
+                flip(dut, *op["flip"][:2])
+            elif kind == "probe":
+                op["probe"][1](dut)
         issues = [op for kind, op in actions if kind == "issue"]
         if issues:
             op = dict(issues[0])
@@ -226,7 +278,7 @@ async def run_conversions(dut, ops, name):
     for watcher in watchers:
         watcher.cancel()
 
-    timing = pulse_errors(logs, issue, ops)
+    timing = pulse_errors(logs, issue, ops) + check_errors(checks, issue, ops)
     for line in failures[:RESULT_LINES] + timing[:TIMING_LINES]:
         dut._log.error(line)
     summary = (f"{name}: {len(ops)} results checked, {len(failures)} mismatches, "
@@ -267,6 +319,23 @@ def pulse_errors(logs, issue, ops):
         for cycle in sorted(log.cycles - set(wanted)):
             lines.append(f"{signal} high at {nearest_issue(cycle, issue, ops)}, "
                          f"where no operation is due")
+    return lines
+
+
+def check_errors(log, issue, ops):
+    """bmul_chk_e6 must equal an operation's "chk" (0 unless given) two
+    cycles after its hand-over and be 0 in every other cycle."""
+    due = {}
+    for cycle, op in zip(issue, ops):
+        due[cycle + LATENCY[op["opcode"]] - 2] = (cycle, op)
+    lines = []
+    for cycle in sorted(set(log.cycles) | {c for c, (_, op) in due.items() if op.get("chk")}):
+        seen = log.cycles.get(cycle, 0)
+        start, op = due.get(cycle, (None, {}))
+        if seen != op.get("chk", 0):
+            where = f"IS+{cycle - start} of {op_label(op)}" if start is not None else \
+                nearest_issue(cycle, issue, ops)
+            lines.append(f"bmul_chk_e6 is {seen} at {where}, expected {op.get('chk', 0)}")
     return lines
 
 

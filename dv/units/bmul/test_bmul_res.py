@@ -1,0 +1,242 @@
+# ============================================================================
+# test_bmul_res.py : residue checks of the multiplier, clean and injected
+# ============================================================================
+
+import cocotb
+
+from bmulbench import (ALL_RM, BIAS, FRAC_W, K_BMUL, K_FMA, OP_FMA, OP_MUL, fma_op, mul_op,
+                       normalized, run_stream, start, word)
+from rdq_model import defs
+from rdq_model.ops import execute
+from rdq_model.seeding import seeded
+
+# ----------------------------------------------------------------------------
+# Operands
+# ----------------------------------------------------------------------------
+# 1.5 recodes to the digits -2 and +2 only, 1.875 has a significand of 0
+# modulo 15
+ONES = (1 << FRAC_W) - 1
+FRAC_1_5 = 1 << (FRAC_W - 1)
+FRAC_1_875 = 7 << (FRAC_W - 3)
+BMUL_BIT = 1
+
+# Bench cycle of iteration 0 (take_e2) after the issue cycle
+TAKE = 2
+
+
+def reference_cvt(op):
+    outcome = execute(op["opcode"], op["fmt"], op["rm"], op["a"], host=op["host"])
+    return outcome.result, outcome.flags
+
+
+def sig_residue(value):
+    sig, _ = normalized(value)
+    return sig % 15
+
+
+def plain(sign, exp, frac):
+    return word(sign, BIAS + exp, frac)
+
+
+def special_words():
+    return [word(0, 0, 0), word(1, 0, 0), word(0, 0x7FFF, 0), word(1, 0x7FFF, 0),
+            word(0, 0x7FFF, 1 << 111), word(0, 0x7FFF, 1), word(0, 0, 1), word(1, 0, ONES)]
+
+
+def clean_operands(rng):
+    fracs = [0, FRAC_1_5, FRAC_1_875, ONES, 1, ONES ^ 1, int("10" * 56, 2), int("01" * 56, 2)]
+    values = [plain(rng.getrandbits(1), rng.randrange(-50, 50), f) for f in fracs]
+    return values + special_words()
+
+
+# ----------------------------------------------------------------------------
+# Fault-free operations
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def test_res_clean_mul(dut):
+    """Multiplies that must not fire: Booth digits -2 and +2 only, significands
+    of residue 0, all ones, the largest product, zeros and specials."""
+    rng = seeded("test_res_clean_mul", dut._log)
+    await start(dut)
+    values = clean_operands(rng)
+    ops = [mul_op(rng.choice(ALL_RM), a, b) for a in values for b in values]
+    assert any(sig_residue(op["a"]) == 0 and op["a"] & ONES == FRAC_1_875 for op in ops)
+    await run_stream(dut, ops, "clean multiplies")
+
+
+@cocotb.test()
+async def test_res_clean_fma(dut):
+    """FMAs over the same operands, with addends above, inside and below."""
+    rng = seeded("test_res_clean_fma", dut._log)
+    await start(dut)
+    values = clean_operands(rng)
+    ops = []
+    for a in values:
+        for b in values:
+            c = plain(rng.getrandbits(1), rng.randrange(-230, 230),
+                      rng.choice((0, FRAC_1_5, FRAC_1_875, ONES, rng.getrandbits(FRAC_W))))
+            ops.append(fma_op(rng.choice(ALL_RM), a, b, rng.choice((c, rng.choice(values)))))
+    await run_stream(dut, ops, "clean FMAs")
+
+
+# ----------------------------------------------------------------------------
+# Injection
+# ----------------------------------------------------------------------------
+def flip(dut, path, bit):
+    handle = dut
+    for part in path.split("."):
+        handle = getattr(handle, part)
+    value = int(handle.value)
+    handle.value = value ^ (1 << bit)
+
+
+def injected(op, path, bit, cycle, chk=BMUL_BIT):
+    """The operation without its E8 result, a flip of path[bit] in the given
+    cycle after its take cycle, and the check bit that must fire."""
+    op = dict(op)
+    op.pop("expect", None)
+    op.update(flip=(path, bit, cycle), chk=chk, text=f"{op['text']} flip {path}[{bit}] at +{cycle}")
+    return op
+
+
+def injector(ops):
+    def inject(dut, cycle, issued):
+        for index, issue in issued.items():
+            target = ops[index].get("flip")
+            if target is None:
+                continue
+            path, bit, offset = target
+            if cycle == issue + TAKE:
+                assert int(dut.u_bmul.bmul_take_e2.value) == 1, "take cycle off"
+            if cycle == issue + TAKE + offset:
+                flip(dut, path, bit)
+    return inject
+
+
+# Flop groups of the product check, with bits and the iteration that reads
+# the flipped value (7 is the cycle after the last iteration)
+GROUPS = [
+    ("u_bmul.bmul_acc_sum", (0, 57, 113, 114), (1, 4, 6, 7)),
+    ("u_bmul.bmul_acc_carry", (1, 60, 114), (2, 5, 6, 7)),
+    ("u_bmul.bmul_low_carry", (0,), (3, 6, 7)),
+    ("u_bmul.bmul_low", (107, 90, 60), (3, 6, 7)),
+    ("u_bmul.bmul_mcand", (0, 56, 112), (1, 6, 7)),
+    ("u_bmul.bmul_mplier", (0, 17, 50), (1, 2)),
+    ("u_bmul.bmul_mprev", (0,), (1, 4, 6)),
+]
+
+
+def injection_ops(rng):
+    ops = []
+    for path, bits, cycles in GROUPS:
+        for bit in bits:
+            for cycle in cycles:
+                a = plain(0, rng.randrange(-20, 20), rng.getrandbits(FRAC_W))
+                b = plain(1, rng.randrange(-20, 20), rng.getrandbits(FRAC_W))
+                ops.append(injected(mul_op(rng.choice(ALL_RM), a, b), path, bit, cycle))
+    return ops
+
+
+@cocotb.test()
+async def test_res_inject_mul(dut):
+    """One flipped bit of each product flop group fires BMUL for its
+    multiply, and the clean multiplies between them stay quiet."""
+    rng = seeded("test_res_inject_mul", dut._log)
+    await start(dut)
+    ops = []
+    for op in injection_ops(rng):
+        ops.append(op)
+        ops.append(mul_op(rng.choice(ALL_RM), plain(0, 3, rng.getrandbits(FRAC_W)),
+                          plain(0, -3, rng.getrandbits(FRAC_W))))
+    await run_stream(dut, ops, "injected multiplies", inject=injector(ops))
+
+
+@cocotb.test()
+async def test_res_inject_fma(dut):
+    """The same flips in FMAs fire BMUL at the FMA's own E6 cycle."""
+    rng = seeded("test_res_inject_fma", dut._log)
+    await start(dut)
+    ops = []
+    for op in injection_ops(rng):
+        c = plain(rng.getrandbits(1), rng.randrange(-60, 60), rng.getrandbits(FRAC_W))
+        fma = fma_op(op["rm"], op["a"], op["b"], c)
+        path, bit, cycle = op["flip"]
+        ops.append(injected(fma, path, bit, cycle))
+        ops.append(fma_op(rng.choice(ALL_RM), plain(0, 1, rng.getrandbits(FRAC_W)),
+                          plain(1, 2, rng.getrandbits(FRAC_W)), c))
+    await run_stream(dut, ops, "injected FMAs", inject=injector(ops))
+
+
+@cocotb.test()
+async def test_res_inject_cvt(dut):
+    """A decimal integer conversion runs the array on operands it does not
+    read and takes nothing from it, so BMUL does not judge it: a flip in the
+    array leaves both its result and the check bit unchanged."""
+    rng = seeded("test_res_inject_cvt", dut._log)
+    await start(dut)
+    ops = []
+    for path, bit, cycle in (("u_bmul.bmul_acc_sum", 30, 3), ("u_bmul.bmul_low", 100, 4),
+                             ("u_bmul.bmul_mcand", 12, 5)):
+        host = rng.getrandbits(64)
+        op = dict(opcode=defs.OP_CVTSF, fmt=defs.FMT_D128, rm=defs.RM_RNE, a=0,
+                  b=plain(0, 0, rng.getrandbits(FRAC_W)), host=host,
+                  text=f"cvtsf h={host:#x}")
+        op["expect"] = reference_cvt(op)
+        flipped = injected(op, path, bit, cycle, chk=0)
+        flipped["expect"] = op["expect"]
+        ops.append(flipped)
+    await run_stream(dut, ops, "injected conversions", inject=injector(ops))
+
+
+@cocotb.test()
+async def test_res_inject_zero_residue(dut):
+    """A held factor flipped while the other factor is 0 modulo 15 leaves the
+    product's residue unchanged, so only the held operand check can fire."""
+    rng = seeded("test_res_inject_zero_residue", dut._log)
+    await start(dut)
+    zero = plain(0, 0, FRAC_1_875)
+    assert sig_residue(zero) == 0
+    ops = []
+    seen = []
+    for path, bit, cycle, zero_first in (("u_bmul.bmul_mcand", 40, 2, False),
+                                         ("u_bmul.bmul_mcand", 112, 5, False),
+                                         ("u_bmul.bmul_mplier", 3, 1, True),
+                                         ("u_bmul.bmul_mplier", 70, 1, True),
+                                         ("u_bmul.bmul_mprev", 0, 3, True)):
+        other = plain(0, rng.randrange(-5, 5), rng.getrandbits(FRAC_W))
+        a, b = (zero, other) if zero_first else (other, zero)
+        ops.append(injected(mul_op(defs.RM_RNE, a, b), path, bit, cycle))
+        ops.append(mul_op(defs.RM_RNE, other, other))
+
+    # The product part of the check stays quiet: only the held operand
+    # comparison sees these flips.
+    def watch(dut, cycle, issued):
+        inject(dut, cycle, issued)
+        for index, issue in issued.items():
+            if "flip" in ops[index] and cycle == issue + TAKE + 8:
+                seen.append((int(dut.u_bmul.u_res.res_bad_product.value),
+                             int(dut.u_bmul.u_res.res_bad_mcand.value) |
+                             int(dut.u_bmul.u_res.res_bad_mplier.value)))
+
+    inject = injector(ops)
+    await run_stream(dut, ops, "zero residue factors", inject=watch)
+    assert seen == [(0, 1)] * 5, f"product and held checks per flip: {seen}"
+
+
+@cocotb.test()
+async def test_res_inject_flush(dut):
+    """A flipped operation that a flush cancels leaves no bit, and the
+    operation after it is judged on its own."""
+    rng = seeded("test_res_inject_flush", dut._log)
+    await start(dut)
+    ops = []
+    flushes = []
+    spacing = 12
+    for index, offset in enumerate((0, 3, 6, 6, 5)):
+        a = plain(0, 1, rng.getrandbits(FRAC_W))
+        b = plain(0, 2, rng.getrandbits(FRAC_W))
+        ops.append(injected(mul_op(defs.RM_RNE, a, b), "u_bmul.bmul_acc_sum", 20, 2, chk=0))
+        flushes.append(2 * index * spacing + TAKE + offset)
+        ops.append(mul_op(defs.RM_RNE, b, a))
+    await run_stream(dut, ops, "flushed injections", flush_at=flushes, spacing=spacing,
+                     inject=injector(ops))
