@@ -497,6 +497,8 @@ module rdq_bmul (
   wire [BMUL_CLS_W-1:0] bmul_fma_spec_class;
   wire bmul_fma_spec_sign;
   wire [RDQ_FLAG_W-1:0] bmul_fma_spec_flags;
+  wire bmul_fma_chk_e6;
+  wire [3:0] bmul_prod_r;
 
   rdq_bmul_fma u_fma (
       .clk           (clk),
@@ -524,7 +526,9 @@ module rdq_bmul (
       .fma_spec      (bmul_fma_spec),
       .fma_spec_class(bmul_fma_spec_class),
       .fma_spec_sign (bmul_fma_spec_sign),
-      .fma_spec_flags(bmul_fma_spec_flags)
+      .fma_spec_flags(bmul_fma_spec_flags),
+      .fma_prod_r    (bmul_prod_r),
+      .fma_chk_e6    (bmul_fma_chk_e6)
   );
 
   // ===========================================================================
@@ -635,10 +639,11 @@ module rdq_bmul (
       .res_acc_carry(bmul_acc_carry),
       .res_low_carry(bmul_low_carry),
       .res_low      (bmul_low),
+      .res_prod_r   (bmul_prod_r),
       .res_fail_e6  (bmul_chk_bmul_e6)
   );
 
-  assign bmul_chk_e6 = {2'b00, bmul_chk_bmul_e6 | bmul_xcv_chk_e6};
+  assign bmul_chk_e6 = {1'b0, bmul_fma_chk_e6, bmul_chk_bmul_e6 | bmul_xcv_chk_e6};
 
   // ===========================================================================
   // Hand-over to E4

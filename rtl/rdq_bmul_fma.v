@@ -27,7 +27,9 @@ module rdq_bmul_fma (
     fma_spec,
     fma_spec_class,
     fma_spec_sign,
-    fma_spec_flags
+    fma_spec_flags,
+    fma_prod_r,
+    fma_chk_e6
 );
   `include "rdq_defs.vh"
 
@@ -119,6 +121,8 @@ module rdq_bmul_fma (
   output wire [FMA_CLS_W-1:0] fma_spec_class;
   output wire fma_spec_sign;
   output wire [RDQ_FLAG_W-1:0] fma_spec_flags;
+  input wire [3:0] fma_prod_r;
+  output wire fma_chk_e6;
 
   // ===========================================================================
   // E2: specials and addend alignment
@@ -523,6 +527,31 @@ module rdq_bmul_fma (
       fma_exp    = fma_f3_exp_fix[RDQ_EXP_W-1:0];
     end
   end
+
+  // ===========================================================================
+  // Residue check of the fold
+  // ===========================================================================
+  rdq_bmul_fres u_fres (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .iss_flush     (iss_flush),
+      .fres_load     (fma_load),
+      .fres_pzero    (fma_hold_pzero),
+      .fres_dom      (fma_hold_dom),
+      .fres_prod_r   (fma_prod_r),
+      .fres_f1_valid (fma_f1_valid),
+      .fres_f1_cfield(fma_f1_cfield),
+      .fres_f1_sub   (fma_f1_sub),
+      .fres_f1_carry0(fma_f1_low0[FMA_LOW_W]),
+      .fres_f1_carry1(fma_f1_low1[FMA_LOW_W]),
+      .fres_f2_valid (fma_f2_valid),
+      .fres_f2_carry0(fma_f2_carry0),
+      .fres_f2_carry1(fma_f2_carry1),
+      .fres_f2_neg   (fma_f2_neg),
+      .fres_f3_valid (fma_f3_valid),
+      .fres_f3_mag   (fma_f3_mag),
+      .fres_fail_e6  (fma_chk_e6)
+  );
 
   assign fma_sign = fma_f3_sign;
   assign fma_spec = fma_f3_spec;

@@ -20,6 +20,7 @@ module rdq_bmul_res (
     res_acc_carry,
     res_low_carry,
     res_low,
+    res_prod_r,
     res_fail_e6
 );
   `include "rdq_defs.vh"
@@ -63,6 +64,7 @@ module rdq_bmul_res (
   input wire res_low_carry;
   input wire [RES_LOW_KEEP-1:0] res_low;
 
+  output reg [3:0] res_prod_r;
   output reg res_fail_e6;
 
   // ===========================================================================
@@ -361,6 +363,14 @@ module rdq_bmul_res (
       .res_out(res_check_r),
       .res_mod3()
   );
+
+  // The FMA fold check takes the prediction, valid from the cycle after
+  // this one until the next operation's compare
+  always @(posedge clk) begin
+    if (res_s2_live) begin
+      res_prod_r <= res_pred_r;
+    end
+  end
 
   wire res_bad_product = res_check_r != 4'd0;
   wire res_bad_mcand = res_mcand_s2 != res_mcand_cap_s2;

@@ -48,6 +48,7 @@ rtl/rdq_bmul_arr.v
 rtl/rdq_bmul_csa.v
 rtl/rdq_bmul_fma.v
 rtl/rdq_bmul_lza.v
+rtl/rdq_bmul_fres.v
 rtl/rdq_bmul_res.v
 rtl/rdq_bmul_cvt.v
 rtl/rdq_bmul_xtab.v

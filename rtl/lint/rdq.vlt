@@ -39,3 +39,4 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rdq_res_mul.v" -match "*'res_dec_mod'*"
 // Only the modulo 15 residue is read in the binary checks.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/rdq_bmul_res.v" -match "*'res_mod3'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/rdq_bmul_xres.v" -match "*'res_mod3'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/rdq_bmul_fres.v" -match "*'res_mod3'*"

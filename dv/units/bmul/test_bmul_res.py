@@ -6,6 +6,8 @@ import cocotb
 
 from bmulbench import (ALL_RM, BIAS, FRAC_W, K_BMUL, K_FMA, OP_FMA, OP_MUL, fma_op, mul_op,
                        normalized, run_stream, start, word)
+from test_bmul_fma import from_value
+
 from rdq_model import defs
 from rdq_model.ops import execute
 from rdq_model.seeding import seeded
@@ -19,6 +21,7 @@ ONES = (1 << FRAC_W) - 1
 FRAC_1_5 = 1 << (FRAC_W - 1)
 FRAC_1_875 = 7 << (FRAC_W - 3)
 BMUL_BIT = 1
+BFMA_BIT = 2
 
 # Bench cycle of iteration 0 (take_e2) after the issue cycle
 TAKE = 2
@@ -151,9 +154,25 @@ async def test_res_inject_mul(dut):
     await run_stream(dut, ops, "injected multiplies", inject=injector(ops))
 
 
+def fma_bits(op, path, cycle):
+    """A flipped factor changes the product by a multiple of the other
+    factor, which the fold's prediction cannot see when that factor is 0
+    modulo 15."""
+    if cycle > 6:
+        return BMUL_BIT
+    if path.endswith(("mplier", "mprev")) and sig_residue(op["a"]) == 0:
+        return BMUL_BIT
+    if path.endswith("mcand") and sig_residue(op["b"]) == 0:
+        return BMUL_BIT
+    return BMUL_BIT | BFMA_BIT
+
+
 @cocotb.test()
 async def test_res_inject_fma(dut):
-    """The same flips in FMAs fire BMUL at the FMA's own E6 cycle."""
+    """The same flips in FMAs fire BMUL at the FMA's own E6 cycle. A flip up
+    to the last iteration also reaches the product that the fold takes, so
+    BFMA fires with it; the addends stay within 116 bits above the product,
+    where the product is not replaced by its stand-in."""
     rng = seeded("test_res_inject_fma", dut._log)
     await start(dut)
     ops = []
@@ -161,7 +180,7 @@ async def test_res_inject_fma(dut):
         c = plain(rng.getrandbits(1), rng.randrange(-60, 60), rng.getrandbits(FRAC_W))
         fma = fma_op(op["rm"], op["a"], op["b"], c)
         path, bit, cycle = op["flip"]
-        ops.append(injected(fma, path, bit, cycle))
+        ops.append(injected(fma, path, bit, cycle, chk=fma_bits(op, path, cycle)))
         ops.append(fma_op(rng.choice(ALL_RM), plain(0, 1, rng.getrandbits(FRAC_W)),
                           plain(1, 2, rng.getrandbits(FRAC_W)), c))
     await run_stream(dut, ops, "injected FMAs", inject=injector(ops))
@@ -240,3 +259,67 @@ async def test_res_inject_flush(dut):
         ops.append(mul_op(defs.RM_RNE, b, a))
     await run_stream(dut, ops, "flushed injections", flush_at=flushes, spacing=spacing,
                      inject=injector(ops))
+
+
+# ----------------------------------------------------------------------------
+# FMA fold
+# ----------------------------------------------------------------------------
+FMA = "u_bmul.u_fma"
+
+
+@cocotb.test()
+async def test_res_clean_fold(dut):
+    """Fold sums that must not fire: exact cancellation, a negative sum
+    (the sign detection's wrap), a positive difference, a dominant addend,
+    a zero product and an addend far below."""
+    rng = seeded("test_res_clean_fold", dut._log)
+    await start(dut)
+    ops = []
+    for frac in (FRAC_1_5, FRAC_1_875, ONES, 0, rng.getrandbits(FRAC_W)):
+        a = plain(0, 0, frac)
+        sig, exp = normalized(a)
+        square = sig * sig
+        # a x a - a x a, written exactly when the square fits the format
+        if square.bit_length() - (square & -square).bit_length() < FRAC_W:
+            c = from_value(1, square, 2 * (exp - BIAS - FRAC_W))
+            ops += [fma_op(rm, a, a, c) for rm in ALL_RM]
+        for distance in (-300, -115, -2, -1, 0, 1, 2, 60, 120, 300):
+            for sign in (0, 1):
+                c = plain(sign, distance, rng.getrandbits(FRAC_W))
+                ops.append(fma_op(rng.choice(ALL_RM), a, plain(rng.getrandbits(1), 0, frac), c))
+        ops.append(fma_op(defs.RM_RNE, word(0, 0, 0), a, plain(1, 3, frac)))
+    await run_stream(dut, ops, "clean folds")
+
+
+def fold_flips(rng):
+    """Flops of the fold, each with the addend placement that reads it:
+    same signs read the carry-in-0 sum, a smaller subtrahend the carry-in-1
+    sum, a larger one the complement of the carry-in-0 sum."""
+    add = (0, -3)
+    smaller = (1, -20)
+    larger = (1, 20)
+    return [
+        (f"{FMA}.fma_f1_pfield", 1, 7, add), (f"{FMA}.fma_f1_pfield", 200, 7, smaller),
+        (f"{FMA}.fma_f2_low0", 0, 8, add), (f"{FMA}.fma_f2_low0", 170, 8, larger),
+        (f"{FMA}.fma_f2_low1", 90, 8, smaller), (f"{FMA}.fma_f2_carry0", 0, 8, add),
+        (f"{FMA}.fma_f2_carry1", 0, 8, add), (f"{FMA}.fma_f2_carry1", 0, 8, smaller),
+        (f"{FMA}.fma_f2_high_p", 5, 8, add), (f"{FMA}.fma_f2_high_c", 100, 8, larger),
+        (f"{FMA}.fma_f3_mag", 0, 9, add), (f"{FMA}.fma_f3_mag", 341, 9, larger),
+        (f"{FMA}.fma_f3_mag", 150, 9, smaller),
+    ]
+
+
+@cocotb.test()
+async def test_res_inject_fold(dut):
+    """One flipped bit in each flop group of the fold fires BFMA at the
+    FMA's E6 cycle."""
+    rng = seeded("test_res_inject_fold", dut._log)
+    await start(dut)
+    ops = []
+    for path, bit, cycle, (sign, distance) in fold_flips(rng):
+        a = plain(0, 0, rng.getrandbits(FRAC_W))
+        b = plain(0, 0, rng.getrandbits(FRAC_W))
+        c = plain(sign, distance, rng.getrandbits(FRAC_W))
+        ops.append(injected(fma_op(defs.RM_RNE, a, b, c), path, bit, cycle, chk=BFMA_BIT))
+        ops.append(fma_op(defs.RM_RNE, b, a, c))
+    await run_stream(dut, ops, "injected folds", inject=injector(ops))
