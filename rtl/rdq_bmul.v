@@ -543,6 +543,7 @@ module rdq_bmul (
   wire [BMUL_CLS_W-1:0] bmul_cvt_spec_class;
   wire bmul_cvt_spec_sign;
   wire [RDQ_FLAG_W-1:0] bmul_cvt_spec_flags;
+  wire bmul_cvt_chk_e6;
 
   rdq_bmul_cvt u_cvt (
       .clk           (clk),
@@ -562,7 +563,11 @@ module rdq_bmul (
       .cvt_spec      (bmul_cvt_spec),
       .cvt_spec_class(bmul_cvt_spec_class),
       .cvt_spec_sign (bmul_cvt_spec_sign),
-      .cvt_spec_flags(bmul_cvt_spec_flags)
+      .cvt_spec_flags(bmul_cvt_spec_flags),
+      .rst_n         (rst_n),
+      .iss_flush     (iss_flush),
+      .cvt_done      (bmul_cvt_done),
+      .cvt_chk_e6    (bmul_cvt_chk_e6)
   );
 
   // ===========================================================================
@@ -578,7 +583,7 @@ module rdq_bmul (
   wire [BMUL_CLS_W-1:0] bmul_xcv_spec_class;
   wire bmul_xcv_spec_sign;
   wire [RDQ_FLAG_W-1:0] bmul_xcv_spec_flags;
-  wire bmul_xcv_chk_e6;
+  wire [1:0] bmul_xcv_chk_e6;
 
   rdq_bmul_xcv u_xcv (
       .clk           (clk),
@@ -643,7 +648,9 @@ module rdq_bmul (
       .res_fail_e6  (bmul_chk_bmul_e6)
   );
 
-  assign bmul_chk_e6 = {1'b0, bmul_fma_chk_e6, bmul_chk_bmul_e6 | bmul_xcv_chk_e6};
+  assign bmul_chk_e6 = {
+    bmul_cvt_chk_e6 | bmul_xcv_chk_e6[1], bmul_fma_chk_e6, bmul_chk_bmul_e6 | bmul_xcv_chk_e6[0]
+  };
 
   // ===========================================================================
   // Hand-over to E4

@@ -19,7 +19,11 @@ module rdq_bmul_cvt (
     cvt_spec,
     cvt_spec_class,
     cvt_spec_sign,
-    cvt_spec_flags
+    cvt_spec_flags,
+    rst_n,
+    iss_flush,
+    cvt_done,
+    cvt_chk_e6
 );
   `include "rdq_defs.vh"
 
@@ -105,6 +109,11 @@ module rdq_bmul_cvt (
   output reg [CVT_CLS_W-1:0] cvt_spec_class;
   output wire cvt_spec_sign;
   output wire [RDQ_FLAG_W-1:0] cvt_spec_flags;
+
+  input wire rst_n;
+  input wire iss_flush;
+  input wire cvt_done;
+  output wire cvt_chk_e6;
 
   // ===========================================================================
   // E2: direction, magnitude and digit shift
@@ -332,6 +341,25 @@ module rdq_bmul_cvt (
       cvt_spec_class = cvt_nan ? RDQ_CL_QNAN : RDQ_CL_INF;
     end
   end
+
+  // ===========================================================================
+  // Modulo 3 check of the conversion
+  // ===========================================================================
+  rdq_bmul_cres u_cres (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .iss_flush     (iss_flush),
+      .cres_start_e2 (cvt_start_e2),
+      .cres_to_dec_e2(cvt_to_dec_e2),
+      .cres_neg_e2   (cvt_int_neg_e2),
+      .cres_host_e2  (cvt_host_e2),
+      .cres_digits_e2(cvt_int_digits_e2),
+      .cres_done     (cvt_done),
+      .cres_to_dec   (cvt_to_dec),
+      .cres_bcd      (cvt_bcd),
+      .cres_acc      (cvt_acc),
+      .cres_fail_e6  (cvt_chk_e6)
+  );
 
   assign cvt_sign = cvt_neg;
   assign cvt_spec_sign = ~cvt_nan & cvt_neg;

@@ -223,7 +223,7 @@ module rdq_bmul_xcv (
   output wire [RDQ_FLAG_W-1:0] xcv_spec_flags;
 
   input wire [RDQ_BSIG_W-1:0] xcv_mcand_held;
-  output wire xcv_chk_e6;
+  output wire [1:0] xcv_chk_e6;
 
   // ===========================================================================
   // E2: decode, exponents and table index
@@ -495,11 +495,8 @@ module rdq_bmul_xcv (
   // ===========================================================================
   // Coefficient to binary
   // ===========================================================================
-  // The coefficient is loaded straight from E2. Its integer value is only
-  // needed normalized.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // The coefficient is loaded straight from E2
   wire [RDQ_BSIG_W-1:0] xcv_d2b_value;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [RDQ_BSIG_W-1:0] xcv_d2b_sig;
   wire [XCV_LZ_W-1:0] xcv_d2b_lz;
 
@@ -641,6 +638,7 @@ module rdq_bmul_xcv (
   wire [RDQ_WIN_W-1:0] xcv_dec_win;
   wire [RDQ_EXP_W-1:0] xcv_dexp;
   wire xcv_long;
+  wire [RDQ_WIN_W-1:0] xcv_bcd_held;
 
   rdq_bmul_xcv_dec u_dec (
       .clk          (clk),
@@ -654,12 +652,15 @@ module rdq_bmul_xcv (
       .dec_d64      (xcv_d64),
       .dec_win      (xcv_dec_win),
       .dec_exp      (xcv_dexp),
-      .dec_long     (xcv_long)
+      .dec_long     (xcv_long),
+      .dec_bcd_held (xcv_bcd_held)
   );
 
   // ===========================================================================
   // Residue check of the product
   // ===========================================================================
+  wire xcv_prod_chk_e6;
+
   rdq_bmul_xres u_xres (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -683,8 +684,31 @@ module rdq_bmul_xcv (
       .xres_low       (xcv_low_held),
       .xres_high      (xcv_high_held),
       .xres_done      (xcv_done),
-      .xres_fail_e6   (xcv_chk_e6)
+      .xres_fail_e6   (xcv_prod_chk_e6)
   );
+
+  // ===========================================================================
+  // Modulo 3 check of the converters
+  // ===========================================================================
+  wire xcv_cvt_chk_e6;
+
+  rdq_bmul_xcres u_xcres (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .iss_flush      (iss_flush),
+      .xcres_d2b_start(xcv_take_e2 & ~xcv_dec_e2),
+      .xcres_coef_e2  (xcv_coef_e2),
+      .xcres_d2b_norm (xcv_d2b_norm),
+      .xcres_d2b_value(xcv_d2b_value),
+      .xcres_b2d_start(xcv_b2d_start),
+      .xcres_y        (xcv_y),
+      .xcres_strip    (xcv_strip),
+      .xcres_bcd      (xcv_bcd_held),
+      .xcres_done     (xcv_done),
+      .xcres_fail_e6  (xcv_cvt_chk_e6)
+  );
+
+  assign xcv_chk_e6 = {xcv_cvt_chk_e6, xcv_prod_chk_e6};
 
   // ===========================================================================
   // Result

@@ -13,7 +13,8 @@ module rdq_bmul_xcv_dec (
     dec_d64,
     dec_win,
     dec_exp,
-    dec_long
+    dec_long,
+    dec_bcd_held
 );
   `include "rdq_defs.vh"
   `include "rdq_xcv.vh"
@@ -43,10 +44,15 @@ module rdq_bmul_xcv_dec (
   output reg [RDQ_EXP_W-1:0] dec_exp;
   output reg dec_long;
 
+  // Flops that the residue check reads
+  output wire [RDQ_WIN_W-1:0] dec_bcd_held;
+
   // ===========================================================================
   // Binary to BCD
   // ===========================================================================
   wire [RDQ_WIN_W-1:0] dec_bcd;
+
+  assign dec_bcd_held = dec_bcd;
 
   rdq_bmul_xb2d u_xb2d (
       .clk       (clk),

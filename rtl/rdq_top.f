@@ -51,6 +51,7 @@ rtl/rdq_bmul_lza.v
 rtl/rdq_bmul_fres.v
 rtl/rdq_bmul_res.v
 rtl/rdq_bmul_cvt.v
+rtl/rdq_bmul_cres.v
 rtl/rdq_bmul_xtab.v
 rtl/rdq_bmul_xd2b.v
 rtl/rdq_bmul_xb2d.v
@@ -59,6 +60,7 @@ rtl/rdq_bmul_xcv.v
 rtl/rdq_bmul_xcv_prod.v
 rtl/rdq_bmul_xcv_dec.v
 rtl/rdq_bmul_xres.v
+rtl/rdq_bmul_xcres.v
 rtl/rdq_dmul.v
 rtl/rdq_dmul_mult.v
 rtl/rdq_dmul_sums.v

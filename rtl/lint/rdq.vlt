@@ -40,3 +40,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rdq_res_mul.v" -match "*'res_dec_mod'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/rdq_bmul_res.v" -match "*'res_mod3'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/rdq_bmul_xres.v" -match "*'res_mod3'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/rdq_bmul_fres.v" -match "*'res_mod3'*"
+
+// Residue outputs of the modulo 3 checks
+// Only the modulo 3 residue is read where BCD and binary forms meet.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/rdq_bmul_cres.v" -match "*'res_out'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/rdq_bmul_cres.v" -match "*'res_mod3'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/rdq_bmul_xcres.v" -match "*'res_out'*"

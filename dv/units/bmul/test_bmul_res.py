@@ -6,6 +6,7 @@ import cocotb
 
 from bmulbench import (ALL_RM, BIAS, FRAC_W, K_BMUL, K_FMA, OP_FMA, OP_MUL, fma_op, mul_op,
                        normalized, run_stream, start, word)
+from test_bmul_cvt import decimal_word
 from test_bmul_fma import from_value
 
 from rdq_model import defs
@@ -323,3 +324,48 @@ async def test_res_inject_fold(dut):
         ops.append(injected(fma_op(defs.RM_RNE, a, b, c), path, bit, cycle, chk=BFMA_BIT))
         ops.append(fma_op(defs.RM_RNE, b, a, c))
     await run_stream(dut, ops, "injected folds", inject=injector(ops))
+
+
+# ----------------------------------------------------------------------------
+# Decimal integer conversions
+# ----------------------------------------------------------------------------
+BCVT_BIT = 4
+CVT = "u_bmul.u_cvt"
+
+
+def to_decimal(rng, host):
+    return dict(opcode=rng.choice((defs.OP_CVTSF, defs.OP_CVTUF)), fmt=defs.FMT_D128,
+                rm=defs.RM_RNE, a=0, host=host, text=f"cvt to decimal h={host:#x}")
+
+
+def to_integer(rng, coefficient, exponent):
+    fmt = defs.FMT_D128
+    return dict(opcode=rng.choice((defs.OP_CVTFS, defs.OP_CVTFU)), fmt=fmt, rm=defs.RM_RNE,
+                a=decimal_word(fmt, rng.getrandbits(1), coefficient, exponent),
+                text=f"cvt to integer {coefficient}E{exponent}")
+
+
+@cocotb.test()
+async def test_res_inject_int_cvt(dut):
+    """One flipped bit of the converters' state in each direction fires
+    BCVT at the conversion's E6 cycle; steps run in cycles 1 to 5 after E2
+    and the check reads the result in cycle 7."""
+    rng = seeded("test_res_inject_int_cvt", dut._log)
+    await start(dut)
+    ops = []
+    for path, bit, cycle in ((f"{CVT}.cvt_mag", 40, 2), (f"{CVT}.cvt_mag", 54, 1),
+                             (f"{CVT}.cvt_bcd", 0, 3), (f"{CVT}.cvt_bcd", 79, 7),
+                             (f"{CVT}.cvt_bcd", 30, 5)):
+        op = to_decimal(rng, rng.getrandbits(64) | (1 << 62))
+        ops.append(injected(op, path, bit, cycle, chk=BCVT_BIT))
+        ops.append(dict(to_decimal(rng, rng.getrandbits(64)), expect=None))
+    for path, bit, cycle in ((f"{CVT}.cvt_acc", 5, 3), (f"{CVT}.cvt_acc", 60, 7),
+                             (f"{CVT}.cvt_bcd", 70, 2), (f"{CVT}.cvt_bcd", 64, 5)):
+        op = to_integer(rng, rng.randrange(10 ** 30, 10 ** 33), -10)
+        ops.append(injected(op, path, bit, cycle, chk=BCVT_BIT))
+        ops.append(to_integer(rng, rng.randrange(10 ** 20), -3))
+    for op in ops:
+        if op.get("expect", 0) is None:
+            outcome = execute(op["opcode"], op["fmt"], op["rm"], op["a"], host=op.get("host", 0))
+            op["expect"] = (outcome.result, outcome.flags)
+    await run_stream(dut, ops, "injected integer conversions", inject=injector(ops))

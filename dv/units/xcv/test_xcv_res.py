@@ -128,3 +128,39 @@ async def test_xcv_res_zero_residue(dut):
         ops.append(dict(flipped(op, path, bit, cycle), probe=(BD_LAST + 2, probe)))
     await run_conversions(dut, ops, "zero residue source")
     assert seen == [(0, 1)] * 3, f"product and S checks per flip: {seen}"
+
+
+# ----------------------------------------------------------------------------
+# Converters, modulo 3
+# ----------------------------------------------------------------------------
+BCVT_BIT = 4
+D2B = "u_bmul.u_xcv.u_xd2b"
+B2D = "u_bmul.u_xcv.u_dec.u_xb2d"
+
+# Decimal to binary converts in cycles 1 to 8 and normalizes in 9, binary to
+# decimal converts y in cycles 27 to 37, and its strip cycle 38 reads the BCD
+D2B_FLIPS = [(f"{D2B}.xd2b_value", 0, 3), (f"{D2B}.xd2b_value", 100, 9),
+             (f"{D2B}.xd2b_digits", 120, 2), (f"{D2B}.xd2b_digits", 120, 8)]
+B2D_FLIPS = [(f"{B2D}.xb2d_bcd", 0, 29), (f"{B2D}.xb2d_bcd", 100, 35),
+             (f"{B2D}.xb2d_bcd", 57, 38), (f"{B2D}.xb2d_rest", 98, 28),
+             (f"{B2D}.xb2d_rest", 100, 37)]
+
+
+@cocotb.test()
+async def test_xcv_res_inject_converters(dut):
+    """One flipped bit of each converter's state fires BCVT at the
+    conversion's E6 cycle."""
+    rng = seeded("test_xcv_res_inject_converters", dut._log)
+    await start(dut)
+    ops = []
+    for path, bit, cycle in D2B_FLIPS:
+        word = decimal_word(D128, 0, rng.randrange(10 ** 33, 10 ** 34), rng.randrange(-30, 20))
+        target = rng.choice((defs.OP_CVTB64, defs.OP_CVTB128))
+        ops.append(dict(flipped(convert_op(target, D128, defs.RM_RNE, word), path, bit, cycle),
+                        chk=BCVT_BIT))
+        ops.append(convert_op(defs.OP_CVTB128, D64, rng.choice(ALL_RM), dec(rng, D64, 16)))
+    for path, bit, cycle in B2D_FLIPS:
+        op = convert_op(defs.OP_CVTD128, B128, defs.RM_RNE, b128(rng, exp=rng.randrange(60, 110)))
+        ops.append(dict(flipped(op, path, bit, cycle), chk=BCVT_BIT))
+        ops.append(convert_op(defs.OP_CVTD64, B64, rng.choice(ALL_RM), b64(rng)))
+    await run_conversions(dut, ops, "injected converters")
