@@ -113,6 +113,12 @@ in ``make test``.
      - the model against MPFR (gmpy2) for all twelve pairs, the datapath
        against the model through the multiplier chain, issue rules on the
        issue unit alone, and every case of section 4 at the top
+   * - Residue checks of the binary multiplier
+     - unit ``bmul`` (``test_bmul_res``), unit ``xcv`` (``test_xcv_res``),
+       ``bmul_chk_e6`` in every cycle of both units' tests, and
+       ``a_no_check_alarm`` in every top-level test
+     - no bit for a fault-free operation, and the expected bits at E6 for
+       one flipped flop of each covered group (``doc/checks/rdq_bmul.rst``)
    * - Rounding, overflow, underflow
      - unit ``rnd`` (``test_case_split``, ``test_carry_digit``,
        ``test_subnormal_results``, ``test_overflow_every_attribute``)
