@@ -4,8 +4,8 @@
 
 import cocotb
 
-from bmulbench import (ALL_RM, BIAS, FRAC_W, K_BMUL, K_FMA, OP_FMA, OP_MUL, fma_op, mul_op,
-                       normalized, run_stream, start, word)
+from bmulbench import (ALL_RM, BIAS, FRAC_W, fma_op, mul_op, normalized, run_stream, start,
+                       word)
 from test_bmul_cvt import decimal_word
 from test_bmul_fma import from_value
 

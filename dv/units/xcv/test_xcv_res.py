@@ -55,7 +55,8 @@ def b64(rng):
 
 
 def dec(rng, fmt, digits):
-    return decimal_word(fmt, rng.getrandbits(1), rng.randrange(1, 10 ** digits), rng.randrange(-30, 20))
+    return decimal_word(fmt, rng.getrandbits(1), rng.randrange(1, 10 ** digits),
+                        rng.randrange(-30, 20))
 
 
 def flipped(op, path, bit, cycle):
