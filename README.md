@@ -127,7 +127,7 @@ that measured it. Timing figures are for ASAP7 at 2353 ps (425 MHz).
 | Seed sweep, 20 seeds                          | no mismatch, spread 0 | 520 tests, 1,743,566 operations, 0 mismatches, spread 0 for every class | sweep |
 | Clock, full design synthesized                | 425 MHz         | met by the layout estimate (99.3 ps), 228,934 cells; -165.6 ps before buffer repair (known issues) | synth |
 | Clock, placed and routed per unit             | 425 MHz, WC and BC, setup and hold | 25 of 25 runs pass; every net routed, 0 router violations, no negative setup or hold slack at WC or BC | pnr |
-| Routed netlists equal to the RTL              | every run       | 23 of 23 routed runs proved equal, unknown values free in every run (eight units, `rdq_iss` as its eleven parts, `rdq_bmul` as its four); the whole-unit runs of `rdq_iss` and `rdq_bmul` proved as well. The 14 runs of `rdq_dmul`, `rdq_div` and `rdq_iss` were proved again on this tree's RTL | pnr-equiv |
+| Routed netlists equal to the RTL              | every run       | 23 of 23 routed runs proved equal, unknown values free in every run (eight units, `rdq_iss` as its eleven parts, `rdq_bmul` as its four); the whole-unit runs of `rdq_iss` and `rdq_bmul` proved as well. The 14 runs of `rdq_dmul`, `rdq_div` and `rdq_iss` were proved again on this tree's RTL, and the four parts and the whole unit of `rdq_bmul` on its RTL with the residue checks | pnr-equiv |
 | Synthesized top, one mixed top-level test     | passes          | passes (`test_random_mixed`, 165 operations, 0 mismatches) | gls |
 | Synthesized top from X, control outputs after reset | all known | all known in each of the 64 cycles after reset (`test_top_xstart` on the netlist)                                  | gls         |
 | Line and branch coverage, top-level tests     | 90 %            | 99.9 % lines (3,553 of 3,558), 99.9 % branches (1,455 of 1,456) | coverage |
@@ -222,9 +222,11 @@ budgets of the submodules' ports are measured from a synthesis of their unit
 by `make pnr-budgets`. The figures below are slack in ps from `make pnr`,
 and the wall time of each run with 2 threads. The runs of `rdq_dmul`,
 `rdq_div` and `rdq_iss` (its eleven parts and the whole unit) were made on
-this tree's RTL, the others on the RTL with the radix conversions, whose
-units are unchanged here. The ten unchanged parts of `rdq_iss` gave the same
-figures in both runs. `rdq_dmul` stays under 40,000 cells with the fused
+this tree's RTL before the residue checks, the runs of `rdq_bmul` (its four
+parts and the whole unit) on this tree's RTL with its residue checks and
+with its part budgets measured again, and the others on the RTL with the
+radix conversions, whose units are unchanged here. The ten unchanged parts
+of `rdq_iss` gave the same figures in both runs. `rdq_dmul` stays under 40,000 cells with the fused
 multiply-add and runs whole.
 
 | Run              | Synthesis cells | Routed cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Result | Wall time (s) |
@@ -246,14 +248,14 @@ multiply-add and runs whole.
 | rdq_add          | 8,527           | 10,520       | 1,197.0    | 423.7    | 29.1    | 816.7    | 9.9     | 0   | 0        | pass   | 68            |
 | rdq_rnd          | 10,538          | 11,803       | 1,358.3    | 295.6    | 10.9    | 373.7    | 12.3    | 0   | 0        | pass   | 76            |
 | rdq_pak          | 703             | 1,017        | 94.7       | 189.6    | 81.3    | 1,028.5  | 45.8    | 0   | 0        | pass   | 35            |
-| rdq_bmul_arr     | 4,220           | 4,971        | 653.6      | 18.3     | 88.9    | 425.9    | 49.4    | 0   | 0        | pass   | 58            |
-| rdq_bmul_fma     | 16,119          | 17,319       | 2,112.0    | 23.4     | 27.4    | 51.7     | 13.9    | 0   | 0        | pass   | 92            |
-| rdq_bmul_cvt     | 5,029           | 5,484        | 592.4      | 193.3    | 43.9    | 1,046.7  | 17.3    | 0   | 0        | pass   | 42            |
-| rdq_bmul_xcv     | 27,352          | 29,262       | 3,578.3    | 26.3     | 26.3    | 55.2     | 14.5    | 0   | 0        | pass   | 116           |
+| rdq_bmul_arr     | 3,941           | 4,663        | 622.6      | 35.2     | 87.7    | 469.1    | 48.9    | 0   | 0        | pass   | 114           |
+| rdq_bmul_fma     | 18,236          | 19,442       | 2,377.4    | 55.2     | 34.2    | 93.2     | 12.0    | 0   | 0        | pass   | 298           |
+| rdq_bmul_cvt     | 6,576           | 7,074        | 776.6      | 140.4    | 29.2    | 435.8    | 14.9    | 0   | 0        | pass   | 165           |
+| rdq_bmul_xcv     | 33,158          | 35,131       | 4,264.1    | 70.9     | 25.4    | 102.3    | 14.9    | 0   | 0        | pass   | 244           |
 | rdq_dmul         | 36,332          | 39,113       | 5,193.3    | 435.8    | 33.7    | 515.8    | 9.3     | 0   | 0        | pass   | 124           |
 | rdq_div          | 28,364          | 30,660       | 3,815.4    | 137.6    | 35.1    | 403.8    | 12.7    | 0   | 0        | pass   | 138           |
 | rdq_iss, whole   | 41,582          | 46,999       | 6,611.3    | 118.7    | 32.0    | 208.4    | 9.8     | 0   | 0        | pass   | 195           |
-| rdq_bmul, whole  | 56,067          | 60,668       | 7,372.7    | 257.2    | 40.0    | 463.0    | 12.3    | 0   | 0        | pass   | 219           |
+| rdq_bmul, whole  | 69,800          | 73,667       | 8,890.2    | 159.3    | 41.3    | 452.0    | 11.1    | 0   | 0        | pass   | 709           |
 
 ## Known issues
 
@@ -286,17 +288,21 @@ Timing and layout:
   `u_div.u_ddiv.ddiv_rem_car_it[33]`), -90.0 ps and -128.6 ps, and the
   release RTL -194.2 ps.
 - The parts of `rdq_bmul` on the last iteration's path meet setup at WC
-  with the least margin: `rdq_bmul_arr` (18.3 ps), `rdq_bmul_fma` (23.4 ps)
-  and `rdq_bmul_xcv` (26.3 ps). This path runs from `bmul_take_e2` through
+  with the least margin: `rdq_bmul_arr` (35.2 ps), `rdq_bmul_fma` (55.2 ps)
+  and `rdq_bmul_xcv` (70.9 ps), with the residue checks and the budgets
+  measured again for them. This path runs from `bmul_take_e2` through
   the Booth select, the array and the resolve adder of `rdq_bmul` into the
-  product flops of the FMA and of the radix conversions. On the first tree
-  with the radix conversions the three parts missed by 12.3, 6.6 and
-  4.7 ps, and on the release RTL `rdq_bmul_fma` missed by 7.2 ps. The run
-  of the whole `rdq_bmul` meets setup with 257.2 ps to spare. The part
-  budgets take the latest arrival and the earliest required time of each
-  port from the unit's synthesis before buffer repair, and add 50 ps of
-  wire at both ends of a part, so a path through two parts is charged that
-  wire twice.
+  product flops of the FMA and of the radix conversions. Before the residue
+  checks the three parts met setup by 18.3, 23.4 and 26.3 ps, on the first
+  tree with the radix conversions they missed by 12.3, 6.6 and 4.7 ps, and
+  on the release RTL `rdq_bmul_fma` missed by 7.2 ps. The run of the whole
+  `rdq_bmul` meets setup with 159.3 ps to spare (257.2 ps before the
+  residue checks). The worst path of `rdq_bmul_cvt` (140.4 ps, 193.3 ps
+  before) now ends in the modulo 3 check's capture of the integer digits,
+  behind the E2 digit shift. The part budgets take the latest arrival and
+  the earliest required time of each port from the unit's synthesis before
+  buffer repair, and add 50 ps of wire at both ends of a part, so a path
+  through two parts is charged that wire twice.
 - Hold uncertainty in `syn/rdq_unit.sdc` is 20 ps against 60 ps for setup.
 - The radix conversion block `rdq_bmul_xcv` is placed and routed as one
   part of about 27,000 cells, with its table, serial multiplier and
