@@ -262,8 +262,8 @@ a bit, but as a single fault it cannot hide a datapath error.
 7  Uncovered Flops
 ==================
 
-``rdq_bmul`` holds 6,140 flops after elaboration, of which 2,259 are not
-covered. They are listed in the table below.
+The registers of ``rdq_bmul`` and its submodules hold 6,140 flops, of which
+2,259 are not covered. They are listed in the table below.
 
 ==========================================  =====  ===========================
 Flop                                        Bits   Reason
