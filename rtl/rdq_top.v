@@ -226,6 +226,7 @@ module rdq_top (
   wire bmul_spec_sign_e4;
   wire [RDQ_COEF_W-1:0] bmul_spec_pay_e4;
   wire [RDQ_FLAG_W-1:0] bmul_spec_flags_e4;
+  wire [2:0] bmul_chk_e6;
 
   wire dmul_valid_e4;
   wire [RDQ_WIN_W-1:0] dmul_sum_e4;
@@ -292,7 +293,7 @@ module rdq_top (
 
   // Engine checks of the operation in E6, one engine per E4 slot
   assign eng_chk_e6[RDQ_CHK_ADD] = 1'b0;
-  assign eng_chk_e6[RDQ_CHK_BCVT:RDQ_CHK_BMUL] = 3'b000;
+  assign eng_chk_e6[RDQ_CHK_BCVT:RDQ_CHK_BMUL] = bmul_chk_e6;
   assign eng_chk_e6[RDQ_CHK_DFMA:RDQ_CHK_DMUL] = dmul_chk_e6;
   assign eng_chk_e6[RDQ_CHK_BDIV:RDQ_CHK_DDIV] = div_chk_e6;
   assign eng_chk_e6[RDQ_CHK_STORE] = 1'b0;
@@ -612,7 +613,8 @@ module rdq_top (
       .bmul_spec_class_e4(bmul_spec_class_e4),
       .bmul_spec_sign_e4 (bmul_spec_sign_e4),
       .bmul_spec_pay_e4  (bmul_spec_pay_e4),
-      .bmul_spec_flags_e4(bmul_spec_flags_e4)
+      .bmul_spec_flags_e4(bmul_spec_flags_e4),
+      .bmul_chk_e6       (bmul_chk_e6)
   );
 
   rdq_dmul u_dmul (
