@@ -656,7 +656,9 @@ set bmul_part_budgets {
     rdq_bmul_xcv in  {logic 170}  {xcv_take_e2}                  "driven by rdq_bmul"
     rdq_bmul_xcv out {logic 150}  {xcv_win}                      "taken by rdq_bmul"
 }
-set port_budgets [concat $port_budgets $iss_part_budgets $bmul_part_budgets]
+set dmul_part_budgets {
+}
+set port_budgets [concat $port_budgets $iss_part_budgets $bmul_part_budgets $dmul_part_budgets]
 
 # ----------------------------------------------------------------------------
 # Apply
