@@ -183,12 +183,28 @@ module rdq_rf_mem (
   assign mreq_wdata_out = mreq_wdata_pick;
 
   // --------------------------------------------------------------------------
-  // Store leave
+  // Store leave and error
   // --------------------------------------------------------------------------
   // A store leaves when the L1 accepts it or when it is dropped, never both in
   // one cycle, because a store is dropped only when none is offered.
   assign rf_st_accept = mreq_store_accept || sq_drop;
-  assign rf_st_error = sq_drop || (mreq_store_accept && (|mreq_word_lost));
+
+  // A word lost in both copies is reported in the first cycle it is seen
+  // while offered, not at acceptance, because mreq_ready arrives too late
+  // to reach iss_flush through the issue unit in the same cycle.
+  reg  mreq_lost_seen_q;
+  wire mreq_lost_first = (|mreq_word_lost) && !mreq_lost_seen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mreq_lost_seen_q <= 1'b0;
+    end else begin
+      mreq_lost_seen_q <= (mreq_lost_seen_q || mreq_lost_first) &&
+          mreq_store_offered && !mreq_store_accept;
+    end
+  end
+
+  assign rf_st_error = sq_drop || mreq_lost_first;
 
   // --------------------------------------------------------------------------
   // Store queue
