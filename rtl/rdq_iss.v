@@ -493,10 +493,12 @@ module rdq_iss (
   // Deferred errors
   // --------------------------------------------------------------------------
   // An early-committed divide with a failed check, or a committed store
-  // that the register file dropped. Both are found after commit, so the
-  // trap is taken in this cycle behind the report already queued.
+  // whose data the register file found bad, dropped or still offered. Both
+  // are found after commit, so the trap is taken in this cycle behind the
+  // report already queued. rf_st_error comes from flops and is taken
+  // without rf_st_accept, which depends on mreq_ready in the same cycle.
   wire iss_div_error_e8 = iss_div_early_e8 && |iss_chk_e8;
-  wire iss_st_error = rf_st_accept && rf_st_error;
+  wire iss_st_error = rf_st_error;
   wire iss_defer_cm = iss_div_error_e8 || iss_st_error;
 
   // --------------------------------------------------------------------------

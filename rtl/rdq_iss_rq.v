@@ -112,6 +112,8 @@ module rdq_iss_rq (
   // --------------------------------------------------------------------------
   // The L1 accepts stores in commit order, so the report index of each
   // committed store waits in a small FIFO and the oldest one is completed.
+  // A store error can come while that store is still offered. It marks the
+  // oldest report as the error report, and the acceptance completes it later.
   reg  [RDQ_SQ_IDX_W-1:0] rq_st_head_q;
   reg  [RDQ_SQ_IDX_W-1:0] rq_st_tail_q;
   reg  [ RQ_ST_CNT_W-1:0] rq_st_count_q;
@@ -184,7 +186,9 @@ module rdq_iss_rq (
 
       wire            push_hit = rq_push && (rq_tail_q == entry);
       wire            fill_hit = rq_fill && (rq_fill_index == entry);
-      wire            store_hit = rq_st_pop && (rq_st_fill_index == entry);
+      wire            store_head = rq_store_waiting && (rq_st_fill_index == entry);
+      wire            store_hit = rq_store_fill && store_head;
+      wire            store_bad = rq_store_error && store_head;
 
       always @(posedge clk) begin
         if (push_hit) begin
@@ -193,7 +197,7 @@ module rdq_iss_rq (
           report_q[RQ_TAG_LO-1:0] <= rq_fill_trap;
         end else if (fill_hit) begin
           report_q[RQ_FLAGS_LO+:RDQ_FLAG_W] <= rq_fill_flags;
-        end else if (store_hit && rq_store_error) begin
+        end else if (store_bad) begin
           report_q[RQ_TAG_LO-1:0] <= rq_store_trap;
         end
       end
