@@ -342,6 +342,7 @@ module rdq_iss_eng_fv (
     assume (!div_ec_valid || ec_due[EC_DELAY-1]);
     assume (!ldq_wb_valid || ld_due[ldq_wb_index]);
     assume (!rf_st_accept || st_sent != '0);
+    assume (!rf_st_error || st_sent != '0);
     assume (!(st_stored == (ST_CNT_W + 1)'(RDQ_SQ_DEPTH)) || rf_sq_full);
   end
 
@@ -954,7 +955,7 @@ module rdq_iss_eng_fv (
 
   // Deferred errors
   wire div_error = div_finish && m_div_early && u_dut.iss_chk_e8 != '0;
-  wire store_error = rf_st_accept && rf_st_error;
+  wire store_error = rf_st_error;
   wire defer = div_error || store_error;
   logic defer_q;
 

@@ -270,7 +270,7 @@ module rdq_iss_chk (
   // Deferred errors, formed from the check line and the store response
   wire [RDQ_CHK_W-1:0] chk_div_mask = rdq_iss.u_ctl.ctl_chk_e8_q |
       (RDQ_CHK_W'(rdq_iss.add_chk_e8) << RDQ_CHK_ADD);
-  wire chk_store_error = rq_store_fill && rdq_iss.rf_st_error;
+  wire chk_store_error = rdq_iss.rf_st_error;
 
   // An undone entry commits only as the early commit of the divide in
   // flight, at the head, after a decision that allowed it, with report queue
@@ -705,6 +705,26 @@ module rdq_iss_chk (
   assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !rq_store_fill || (chk_store_reports.size() != 0 &&
       rq_pending[chk_store_reports[0]]));
+
+  // A store error, with or ahead of the acceptance, marks the oldest store
+  // placeholder, which stays pending until the acceptance.
+  a_store_error_order :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !chk_store_error || (chk_store_reports.size() != 0 &&
+      rq_pending[chk_store_reports[0]] &&
+      rdq_iss.u_rq.rq_st_fill_index == chk_store_reports[0]));
+
+  logic                    chk_store_marked_q;
+  logic [RDQ_RQ_IDX_W-1:0] chk_store_marked_index_q;
+
+  always @(posedge clk) begin
+    chk_store_marked_q       <= rst_n && chk_store_error && !rq_store_fill;
+    chk_store_marked_index_q <= rdq_iss.u_rq.rq_st_fill_index;
+  end
+
+  a_store_error_kept :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
+      !chk_store_marked_q || rq_pending[chk_store_marked_index_q]);
 
   // The placeholder of an early commit holds only the tag until it is filled.
   a_early_report :

@@ -238,7 +238,26 @@ module rdq_rf_chk (
     end
   end
 
-  wire chk_st_error_expect = chk_st_drop || (chk_st_accept && chk_both_bad != '0);
+  // Both copies of a word bad while offered is an error in the first such
+  // cycle of the store, accepted in that cycle or not. The data judged at
+  // acceptance is left out once that has happened.
+  logic chk_lost_q;
+  logic chk_error_seen_q;
+
+  wire chk_lost_now = chk_st_offered && chk_both_bad != '0;
+  wire chk_lost_first = chk_lost_now && !chk_lost_q;
+  wire chk_st_lost = chk_lost_now || chk_lost_q;
+  wire chk_st_error_expect = chk_st_drop || chk_lost_first;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_lost_q       <= 1'b0;
+      chk_error_seen_q <= 1'b0;
+    end else begin
+      chk_lost_q       <= chk_st_lost && chk_st_offered && !chk_st_accept;
+      chk_error_seen_q <= (chk_error_seen_q || rf_st_error) && chk_st_offered && !chk_st_accept;
+    end
+  end
 
   // Loads by tag
   logic [RDQ_LQ_DEPTH-1:0] chk_due;
@@ -412,12 +431,12 @@ module rdq_rf_chk (
   assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !chk_st_accept || chk_st_head != chk_st_commit);
 
-  // The data is judged only when both copies of a word were good.
+  // The data is judged only when both copies of every word stayed good.
   a_st_order :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !chk_st_accept || (mreq_addr == chk_st_addr[chk_st_head_index] &&
       mreq_size == chk_st_size[chk_st_head_index] && mreq_tag == '0 &&
-      (rf_st_error || mreq_wdata == (chk_st_data[chk_st_head_index] & chk_mask(
+      (chk_st_lost || mreq_wdata == (chk_st_data[chk_st_head_index] & chk_mask(
       mreq_size
   )))));
 
@@ -440,9 +459,11 @@ module rdq_rf_chk (
   assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
       !chk_st_offered || chk_word_sourced == '1);
 
-  a_st_error_accept :
+  // An error comes at a drop or while a store is offered, once for that store.
+  a_st_error_store :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
-      !rf_st_error || rf_st_accept);
+      !rf_st_error || (rf_st_accept && !chk_st_offered) ||
+      (chk_st_offered && !chk_error_seen_q));
 
   a_st_error :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_reset_seen)
