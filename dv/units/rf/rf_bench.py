@@ -74,10 +74,12 @@ class Op:
     dropped:   int = -1
     blockers:  list = field(default_factory=list)
     # Parity faults: bits inverted in the committed parity, a fault put into
-    # the queue entry after commit, and both copies of a word lost at the L1
+    # the queue entry after commit, and both copies of a word lost while
+    # offered, with the cycle that loss is reported in
     par_flip:  int = 0
     corrupt:   bool = False
     lost:      bool = False
+    lost_at:   int = -1
     left_bad:  int = -1
 
     def fails_check(self):
@@ -140,6 +142,8 @@ class Bench:
         self.flush_now = False
         self.flush_pending = False
         self.accepted_store = None
+        self.lost_store = None
+        self.last_flush = -1
 
         # L1 model state
         self.l1_memory = {}
@@ -313,6 +317,7 @@ class Bench:
         self.hooks = [hook for hook in self.hooks if not hook()]
         self._write_back()
         self.accepted_store = None
+        self.lost_store = None
         accepted, write = self._request_port()
         response = self._response_port()
         self.flush_now = False
@@ -324,8 +329,7 @@ class Bench:
         self._expect_write_back(response)
         await ReadOnly()
         leaving = int((accepted and write) or dropped is not None)
-        failing = int(dropped is not None or
-                      (self.accepted_store is not None and self.accepted_store.lost))
+        failing = int(dropped is not None or self.lost_store is not None)
         seen = read(self.dut.rf_st_accept)
         if seen != leaving:
             self.error(f"rf_st_accept is {seen}, request accepted {accepted}, write {write}, "
@@ -461,6 +465,8 @@ class Bench:
         if not valid:
             self.held = None
             return False, 0
+        if fields[0]:
+            self._lost_first()
         if not ready:
             self.held = fields
             return False, fields[0]
@@ -524,9 +530,12 @@ class Bench:
             self.stores_sent += 1
             request = Request(1, size, addr, 0, data, self.now, self._due(), False)
             if store.lost:
+                # The error was raised when the word was first lost, and the
+                # data is known only now
                 self.pending.append(request)
                 self._rebuild_reference()
-                self._store_error()
+                if not self.flush_on_store_error:
+                    self._refresh_loads()
                 return
         else:
             if tag in self.outstanding:
@@ -559,10 +568,24 @@ class Bench:
         self._store_error()
         return store
 
+    def _lost_first(self):
+        """The offered store has a word whose two copies are both bad. The
+        error is raised in the first cycle of that, whether the L1 accepts
+        the store in it or later."""
+        store = self.committed_stores[0] if self.committed_stores else None
+        if store is None or not store.lost or store.lost_at >= 0:
+            return
+        store.lost_at = self.now
+        self.lost_store = store
+        self._store_error()
+
     def _store_error(self):
         if self.flush_on_store_error:
             self.flush_pending = True
             return
+        self._refresh_loads()
+
+    def _refresh_loads(self):
         # Without the trap, loads not yet offered read what the L1 will hold
         for op in self.cb:
             if op.kind == "ld" and op.seen < 0:
@@ -672,6 +695,7 @@ class Bench:
         self.dut.iss_flush.value = 1
         self.flush_now = True
         self.flushes += 1
+        self.last_flush = self.now
         for op in self.cb:
             op.discarded = True
             op.state = "discarded"

@@ -11,6 +11,8 @@ BASE = 0x0000_7700_0000_4000
 HOLD_CYCLES = 200
 FIRST_FLIP = 40
 SECOND_FLIP = 120
+# The first offer cycle after the hold, in which the L1 accepts
+ACCEPT_FLIP = HOLD_CYCLES + 1
 
 
 async def new_bench(dut, name, **knobs):
@@ -178,10 +180,11 @@ def copy_handles(dut, store):
 
 async def held_store(dut, name, size, flips, lost):
     """A store of the given size is offered and held for HOLD_CYCLES by the
-    L1. Each flip is (offer cycle, copy, 'data' or 'parity', word, bit). The
-    bench checks in every cycle that the offered request does not change,
-    unless both copies of one word are lost, and checks the data and the
-    error at acceptance."""
+    L1, which accepts it in the next cycle. Each flip is (offer cycle, copy,
+    'data' or 'parity', word, bit). The bench checks in every cycle that the
+    offered request does not change, unless both copies of one word are
+    lost, and that rf_st_error is high exactly in the cycle of the last flip
+    when that flip loses a word. The store still leaves at acceptance."""
     bench = await new_bench(dut, name, issue_probability=1.0, commit_probability=1.0)
     store = Op("st", BASE + 0x200, size, bench.rng.getrandbits(128), latency=1)
     bench.ready_override = 0
@@ -190,6 +193,7 @@ async def held_store(dut, name, size, flips, lost):
     start = bench.now
     handles = copy_handles(dut, store)
     pending = sorted(flips)
+    lost_cycle = []
 
     def inject():
         offer_cycle = bench.now - start + 1
@@ -202,6 +206,7 @@ async def held_store(dut, name, size, flips, lost):
                 flip(par, word)
             if lost and not pending:
                 store.lost = True
+                lost_cycle.append(bench.now)
         return not pending
 
     bench.hooks.append(inject)
@@ -213,9 +218,17 @@ async def held_store(dut, name, size, flips, lost):
     if store.accepted < 0:
         bench.error("held store was not accepted")
     if lost != (store.left_bad >= 0):
-        bench.error(f"error at acceptance {store.left_bad >= 0}, expected {lost}")
-    if lost and bench.flushes != 1:
-        bench.error("no trap for the lost store")
+        bench.error(f"left with lost data {store.left_bad >= 0}, expected {lost}")
+    if lost and store.left_bad != store.accepted:
+        bench.error(f"lost store left in cycle {store.left_bad}, accepted in {store.accepted}")
+    if lost and (not lost_cycle or store.lost_at != lost_cycle[0]):
+        bench.error(f"error for the lost store in cycle {store.lost_at}, "
+                    f"both copies bad from cycle {lost_cycle}")
+    if lost and (bench.flushes != 1 or bench.last_flush != store.lost_at):
+        bench.error(f"{bench.flushes} traps, last in cycle {bench.last_flush}, expected one "
+                    f"in cycle {store.lost_at}")
+    if not lost and bench.flushes:
+        bench.error(f"{bench.flushes} traps with no word lost")
     bench.memory_matches()
     bench.check(name)
     return store
@@ -272,7 +285,8 @@ async def test_held_flip_masked_word(dut):
 @cocotb.test()
 async def test_held_lost_request_first(dut):
     """Word 3 flips in the request register and later in the store queue
-    copy. The store leaves at acceptance with rf_st_error."""
+    copy. rf_st_error is high in the cycle of the second flip, and the store
+    still leaves at acceptance, 80 cycles later."""
     await held_store(dut, "test_held_lost_request_first", 2,
                      [(FIRST_FLIP, "request", "data", 3, 4),
                       (SECOND_FLIP, "queue", "data", 3, 21)], lost=True)
@@ -285,6 +299,29 @@ async def test_held_lost_queue_first(dut):
     await held_store(dut, "test_held_lost_queue_first", 1,
                      [(FIRST_FLIP, "queue", "data", 0, 8),
                       (SECOND_FLIP, "request", "data", 0, 8)], lost=True)
+
+
+@cocotb.test()
+async def test_held_lost_at_accept(dut):
+    """Word 1 flips in the request register while held, and its store queue
+    copy flips in the cycle the L1 accepts the store. rf_st_error comes with
+    rf_st_accept in that cycle."""
+    store = await held_store(dut, "test_held_lost_at_accept", 2,
+                             [(FIRST_FLIP, "request", "data", 1, 11),
+                              (ACCEPT_FLIP, "queue", "data", 1, 3)], lost=True)
+    assert store.lost_at == store.accepted, \
+        f"word lost in cycle {store.lost_at}, store accepted in {store.accepted}"
+
+
+@cocotb.test()
+async def test_held_lost_both_at_accept(dut):
+    """Parity of word 2 flips in both copies in the cycle the L1 accepts
+    the store."""
+    store = await held_store(dut, "test_held_lost_both_at_accept", 2,
+                             [(ACCEPT_FLIP, "request", "parity", 2, 0),
+                              (ACCEPT_FLIP, "queue", "parity", 2, 0)], lost=True)
+    assert store.lost_at == store.accepted, \
+        f"word lost in cycle {store.lost_at}, store accepted in {store.accepted}"
 
 
 # -----------------------------------------------------------------------------
