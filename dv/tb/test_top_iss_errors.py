@@ -462,24 +462,20 @@ async def test_deferred_divide(dut):
 
 @cocotb.test()
 async def test_deferred_store(dut):
-    """A committed store reported bad by the register file completes its
-    report as CHK with mask STORE, and an operation not yet committed is
-    discarded. The error input is raised for one cycle while the store
-    waits, which may be ahead of its acceptance."""
+    """A store whose completion buffer entry holds bad parity in word 0
+    commits with it, the register file drops it with rf_st_error, and its
+    report completes as CHK with mask STORE. An operation not yet committed
+    is discarded."""
     bench = await open_bench(dut)
     await setup(bench)
     store = bench.post(Op(OP.ST, FMT.D64, src0=1, host=0x100))
     younger = bench.post(Op(OP.MUL, FMT.D128, src0=4, src1=5, dst=10))
 
-    def error_while_waiting(b):
-        if store in b.issued and int(b.iss.u_rq.rq_store_waiting.value):
-            b.iss.rf_st_error.value = Force(1)
-            b.when(lambda _: True, lambda c: setattr(c.iss.rf_st_error, "value", Release()))
-            return True
-        return False
-
-    bench.hooks.append(error_while_waiting)
+    # The error input is shared with the register file checker, so the
+    # error is made by the register file itself and not forced.
+    bench.at_stage(store, 1, force_entry("par_q", parity(ONE) ^ 0b0001))
     report = await bench.report_of(store)
+    release(bench)
     expect_error(report, CAUSE.CHK, CHK_STORE)
     await bench.wait(60)
     assert not [r for r in bench.reports if r.tag == younger], "the younger multiply reported"
