@@ -1140,8 +1140,8 @@ Port                       Width  Meaning
 ``ldq_wb_error``           1      the response carried ``mrsp_error``
 ``rf_st_accept``           1      the oldest committed store left the queue,
                                   accepted by the L1 or dropped
-``rf_st_error``            1      with ``rf_st_accept``, the store failed its
-                                  data check
+``rf_st_error``            1      the oldest committed store failed its data
+                                  check, at its drop or while it is offered
 =========================  =====  ==============================================
 
 A store's report is pushed into the report queue at commit as a placeholder

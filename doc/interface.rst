@@ -1686,9 +1686,15 @@ Two errors can be found after their operation has committed:
 * the residue check of a divide or square root that committed early, found
   when its result leaves the divide engine (the cycle of its ``obs_dwb_fire``),
 * the data check of a committed store, found before the store is offered
-  (the store is then dropped and never offered), or found in the cycle the L1
-  accepts the store when both copies of one data word are bad (the data has
-  then reached the L1).
+  (the store is then dropped and never offered), or found while the store is
+  offered, in the first cycle in which both held copies of one data word are
+  bad (its data then reaches the L1 when the L1 accepts it, and its report,
+  completed then, is the error report).
+
+The error of an offered store is taken from flops and not at the acceptance,
+because ``mreq_ready`` arrives too late in the cycle to reach ``iss_flush``.
+It can therefore come before the cycle in which the L1 accepts the store, or
+in that cycle.
 
 A deferred error is taken in the cycle it is found. In that cycle nothing
 commits, and every operation that has not committed is discarded as at a trap
@@ -1696,9 +1702,11 @@ commits, and every operation that has not committed is discarded as at a trap
 which produces no report. The failing operation's report, which already waits
 in program order, is completed as an error report with cause ``CHK``. Its mask
 is that of the divide's failing checks (``DDIV`` or ``BDIV``, with ``ADD`` when
-the adder check of its result failed as well) or bit ``STORE`` (the store). The reports of
-operations that committed behind it are not changed and follow it, so an error
-report need not be the last report before the acknowledge. A trap is then
+the adder check of its result failed as well) or bit ``STORE`` (the store). The
+report of an offered store is marked in that cycle and leaves once the L1 has
+accepted the store. The reports of operations that committed behind it are not
+changed and follow it, so an error report need not be the last report before
+the acknowledge. A trap is then
 outstanding until ``trap_ack`` (section 5.3).
 
 The failing divide writes its destination, unless a younger operation has

@@ -206,8 +206,9 @@ in ``make test``.
        ``test_rf_fault``, built with ``RDQ_FAULT_RUN``)
      - parity read as written on both write ports, port 0 winning, reset to
        zero, load response parity, stores dropped before the offer, and
-       faults in each copy of a store the L1 holds for 200 cycles, described
-       in ``doc/checks/rdq_rf.rst``
+       faults in each copy of a store the L1 holds for 200 cycles, with a
+       word lost in both copies while held and in the cycle of acceptance,
+       described in ``doc/checks/rdq_rf.rst``
    * - Review cases of the divide path and the memory queues
      - ``test_top_review``
      - the tests named in rows R1 to R9, R14 and R15 of
@@ -1010,8 +1011,9 @@ few thousand cycles.
    * - ``test_offered_store_copies``
      - A D128 store held offered for 200 cycles with one word of each copy
        damaged, either copy first, and the L1 gets the right data without a
-       report. With both copies of one word bad at acceptance, the store
-       reaches the L1 and reports ``CHK`` with ``STORE``.
+       report. With both copies of one word bad while offered, the error is
+       taken then, and the store reaches the L1 at its acceptance and
+       reports ``CHK`` with ``STORE``.
 
    * - ``test_check_each_unit``
      - The check output of the compound adder, the binary multiplier

@@ -109,13 +109,20 @@ three cycles after IS, so the wait is never seen in a fault-free run.
 --------------------
 
 A deferred error is an early-committed divide whose CHK mask is nonzero at
-E8, or ``rf_st_error`` with ``rf_st_accept``. In the cycle it is found,
+E8, or ``rf_st_error``. The register file forms ``rf_st_error`` from flops
+and raises it at a drop or while the failing store is still offered, so the
+unit takes it without ``rf_st_accept``, which depends on ``mreq_ready`` in
+the same cycle and could not reach ``iss_flush`` in time. In the cycle it is
+found,
 nothing commits and the flush of a trap is raised (``iss_flush``), which
 clears the completion buffer with its head, the issue queue, the control
 line except an early-committed divide, the slot records, the divider of an
 uncommitted divide, and the uncommitted stores and loads in the register
 file. The waiting report is completed with ``retire_trap`` 1, cause ``CHK``,
-flags 0 and the CHK mask (``STORE`` for the store). The failing divide still
+flags 0 and the CHK mask (``STORE`` for the store). For the store,
+``rf_st_error`` marks the oldest waiting store placeholder as that report
+and leaves it pending, and ``rf_st_accept`` completes it, in the same cycle
+or later. The failing divide still
 writes its register through port 1 unless a younger commit has written it,
 with every bit of ``rf_wpar1`` inverted, and it adds no sticky flag. The trap
 is then outstanding until ``trap_ack``. A deferred error that arrives while a
@@ -165,7 +172,8 @@ divide state) is not covered either.
 
 The module ``dv/tb/test_top_iss_errors.py`` runs with ``RDQ_FAULT_RUN``
 defined (``FAULT_TESTS`` in the Makefile). It flips E1 parity bits, forces
-``par_q``, ``par_mask_q`` and ``chk_mask_q`` of the operation's entry, and
-raises ``eng_chk_e6``, ``add_chk_e8`` and ``rf_st_error`` for one operation,
-and checks the trap, cause, mask, discarded younger work and unchanged
+``par_q``, ``par_mask_q`` and ``chk_mask_q`` of the operation's entry (the
+``par_q`` of a store, so that the register file drops it with
+``rf_st_error``), and raises ``eng_chk_e6`` and ``add_chk_e8`` for one
+operation, and checks the trap, cause, mask, discarded younger work and unchanged
 destination that the rules above give.

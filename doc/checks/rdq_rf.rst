@@ -39,13 +39,17 @@ Port               Dir    Width  Meaning
                                  unit for a divide with a deferred error
 ``iss_st_par``     in     4      parity of ``iss_st_data`` at ``iss_st_commit``
 ``ldq_wb_par``     out    4      parity of ``ldq_wb_data``, a flop
-``rf_st_error``    out    1      the store leaving with ``rf_st_accept`` failed
-                                 its data check
+``rf_st_error``    out    1      the oldest committed store failed its data
+                                 check, at its drop or while it is offered
 =================  =====  =====  ==============================================
 
 ``rf_st_accept`` is high when the oldest committed store leaves the store
 queue, because the L1 accepts it or because it is dropped. ``rf_st_error``
-is only high together with ``rf_st_accept``.
+is high in the drop cycle, with ``rf_st_accept``, or in the first cycle in
+which an offered store has a data word lost in both copies (section 4.4),
+with or without ``rf_st_accept``. It is formed from flops alone, because the
+issue unit turns it into ``iss_flush`` in the same cycle and ``mreq_ready``
+arrives too late for that path.
 
 3  Register array
 =================
@@ -113,9 +117,17 @@ from one of two copies, chosen again in every cycle.
   when its parity is good.
 * Otherwise the store queue copy (the entry at the head pointer, masked to
   the size) drives the word when its parity is good.
-* When both copies of a word fail, the request register copy drives it. If
-  the L1 accepts the store while any word is in that state, ``rf_st_error``
-  is high with ``rf_st_accept``.
+* When both copies of a word fail, the request register copy drives it.
+
+The store is then still offered, and its data reaches the L1 when the L1
+accepts it. ``rf_st_error`` is high in the first cycle in which any word of
+the offered store fails in both copies, whether or not the L1 accepts the
+store in that cycle, and stays low for the rest of that offer. The flag
+``mreq_lost_seen_q`` holds that the error was given. It is set by the error
+unless the store is accepted in the same cycle, and it is cleared when the
+store is accepted or when no store is offered. The issue unit marks the
+store's report as the error report in the error cycle, and the acceptance
+completes it.
 
 A single fault in either copy therefore leaves the offered request unchanged
 in every cycle, and a fault in a word above the size is replaced by the store
@@ -168,7 +180,8 @@ The 5,544 covered bits react as follows. A fault in a register shows at the
 read ports and is found by the operand check of the issue unit. A fault in a
 queue entry before the offer drops the store with ``rf_st_error``. A single
 fault in one copy while the store is offered does not reach the L1, and a
-fault in both copies of one word is reported at acceptance. A fault in the
+fault in both copies of one word is reported in the cycle the second copy
+fails. A fault in the
 load response register reaches the completion buffer with the parity formed
 before it and is found where the value is next checked. A fault in
 ``mreq_wdata`` or ``ldq_wb_data`` outside the cycles given above changes no
@@ -180,7 +193,7 @@ bytes are never sent.
 --------------------
 
 The flops below carry no parity. A fault in them is not detected by this
-unit. They count 1,296 bits.
+unit. They count 1,297 bits.
 
 =========================  =====  ============================================
 Group                      Bits   Flops
@@ -197,10 +210,14 @@ load response control      6      ``ldq_wb_valid``, ``ldq_wb_index``,
                                   ``ldq_wb_error``
 request register control   71     ``mreq_valid``, ``mreq_write``,
                                   ``mreq_size``, ``mreq_tag``, ``mreq_addr``
+lost word flag             1      ``mreq_lost_seen_q``
 =========================  =====  ============================================
 
-A fault in ``sq_head_q`` while a store is offered points the second copy at
-another entry. The request register copy still drives every word while its
+A fault that sets ``mreq_lost_seen_q`` while a store is offered hides a later
+loss of both copies of a word for the rest of that offer. Alone it changes
+nothing, because the flag is cleared when the store is accepted or no store
+is offered. A fault in ``sq_head_q`` while a store is offered points the second
+copy at another entry. The request register copy still drives every word while its
 parity is good, so this alone changes nothing, but a later fault in the
 request register can then be replaced by the wrong entry's data.
 
@@ -222,11 +239,12 @@ Assertion                Property                                  Fault runs
                          of its entry in the cycle before
 ``a_st_wdata_source``    every word of an offered store equals a   kept
                          copy with good parity, unless both fail
-``a_st_error_accept``    ``rf_st_error`` only with                 kept
-                         ``rf_st_accept``
-``a_st_error``           ``rf_st_error`` exactly at a drop or at   kept
-                         an acceptance with both copies of a word
-                         failing
+``a_st_error_store``     ``rf_st_error`` only at a drop or while   kept
+                         a store is offered, and once for an
+                         offered store
+``a_st_error``           ``rf_st_error`` exactly at a drop or in   kept
+                         the first cycle of an offer in which
+                         both copies of a word fail
 ``a_rf_read``            each read port gives the value and        kept
                          parity held in the register it names
 ``a_st_commit_par``      committed parity matches the data         left out
@@ -239,9 +257,10 @@ Assertion                Property                                  Fault runs
                          writes, port 0 winning, reset to zero
 =======================  ========================================  ===========
 
-``a_mreq_hold`` and ``a_st_order`` leave the write data out of their
-comparison while both copies of a word fail, and keep every other field.
-Parity is blind to an even number of flipped bits in one word, so the kept
+``a_mreq_hold`` leaves the write data out of its comparison while both copies
+of a word fail, and ``a_st_order`` leaves it out at the acceptance of a store
+that had a word fail in both copies during its offer. Both keep every other
+field. Parity is blind to an even number of flipped bits in one word, so the kept
 assertions assume one flipped bit per word.
 
 8  Timing and area
@@ -262,5 +281,10 @@ with parity        30,002     35,497  5,406.7   303.3     30.4     398.4     16.
 The worst setup path at the slow corner is still the divide port write into
 the register array (``rf_wdata1``). The new select of ``mreq_wdata`` is the
 next, with 319.7 ps against the block output budget, and the drop of a failing
-store reaches the load queue wait masks with 596.6 ps. Synthesis counts 6,840
-flops, the 5,544 covered and 1,296 uncovered bits of section 6.
+store reaches the load queue wait masks with 596.6 ps. Synthesis counted 6,840
+flops, the 5,544 covered bits of section 6 and every uncovered bit except
+``mreq_lost_seen_q``.
+
+These figures were taken before ``rf_st_error`` was moved off ``mreq_ready``
+(section 4.4). That change adds one flop and removes the input from the
+``rf_st_error`` path, and the unit has not been placed and routed again since.
