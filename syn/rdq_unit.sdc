@@ -76,6 +76,12 @@ proc budget_delays {direction kind} {
 # the top that drives or takes the group. Logic figures are slow-corner
 # delays of the unit on the other side, read from its synthesis, rounded
 # up to 50 ps.
+#
+# The two rows of rf_st_error are estimates that no synthesis has read yet.
+# The output row is the 1400 ps of the iss_flush row, plus 50 ps of wire
+# from the issue unit to the multipliers and 50 ps for the OR into the flush.
+# The input row stands for the head entry select, the word parity of both
+# copies and their reduction behind the flops of the register file.
 set port_budgets {
     rdq_iss in  {block}      {issue_* retire_ready trap_ack}
         "host interface of the block"
@@ -89,6 +95,8 @@ set port_budgets {
         "registered load response"
     rdq_iss in  {logic 1100} {rf_st_accept}
         "mreq_ready of the block and the store queue accept"
+    rdq_iss in  {logic 400}  {rf_st_error}
+        "store drop and lost word check of the register file, from its flops"
     rdq_iss in  {logic 1600} {pak_data_e8 pak_flags_e8}
         "E7 output flops, then the pack logic of E8"
     rdq_iss in  {flop}       {div_ec_valid div_ec_ok}
@@ -152,8 +160,8 @@ set port_budgets {
         "IS issue decision"
     rdq_rf  out {logic 250}  {rf_st_accept}
         "report queue placeholder completion"
-    rdq_rf  out {logic 700}  {rf_st_error}
-        "deferred error, taken into the trap decision at the completion buffer head"
+    rdq_rf  out {logic 1500} {rf_st_error}
+        "deferred error into iss_flush, the wire on, then the multiplier drop logic"
     rdq_rf  out {logic 900}  {ldq_wb_*}
         "load write-back and forwarding into IS"
 
