@@ -285,6 +285,7 @@ module rdq_iss (
   wire [             RDQ_REG_W-1:0] iq_dst;
   wire [             RDQ_TAG_W-1:0] iq_tag;
   wire [            RDQ_HOST_W-1:0] iq_host;
+  wire [                       1:0] iq_host_par;
 
   wire                              dec_trap_ill;
   wire                              dec_arith;
@@ -371,6 +372,9 @@ module rdq_iss (
   wire                              ctl_pass_e8;
   wire                              ctl_div_e8;
   wire [            RDQ_DATA_W-1:0] ctl_pass_data_e8;
+  wire [             RDQ_PAR_W-1:0] ctl_pass_par_e8;
+  wire [             RDQ_PAR_W-1:0] iss_par0_e1;
+  wire [                       1:0] iss_host_par_e1;
 
   wire                              slot_pipe_busy;
   wire                              slot_engine_busy;
@@ -425,7 +429,8 @@ module rdq_iss (
       .iq_src2     (iq_src2),
       .iq_dst      (iq_dst),
       .iq_tag      (iq_tag),
-      .iq_host     (iq_host)
+      .iq_host     (iq_host),
+      .iq_host_par (iq_host_par)
   );
 
   // --------------------------------------------------------------------------
@@ -477,14 +482,18 @@ module rdq_iss (
   assign cb_pipe_wb = iss_valid_e8 && !iss_div_early_e8;
 
   // Parity of the E8 result, and its check mask
-  reg [RDQ_PAR_W-1:0] iss_par_e8;
+  // A pass-through result keeps the parity carried from its source, so a
+  // fault on the pass line is found by the next check of the value.
+  reg [RDQ_PAR_W-1:0] iss_pak_par_e8;
   integer word;
 
   always @(*) begin
     for (word = 0; word < RDQ_PAR_W; word = word + 1) begin
-      iss_par_e8[word] = ^iss_data_e8[word*RDQ_WORD_W+:RDQ_WORD_W];
+      iss_pak_par_e8[word] = ^pak_data_e8[word*RDQ_WORD_W+:RDQ_WORD_W];
     end
   end
+
+  wire [RDQ_PAR_W-1:0] iss_par_e8 = ctl_pass_e8 ? ctl_pass_par_e8 : iss_pak_par_e8;
 
   wire [RDQ_CHK_W-1:0] iss_chk_e8 = ctl_chk_e8 |
       ({{(RDQ_CHK_W - 1) {1'b0}}, add_chk_e8} << RDQ_CHK_ADD);
@@ -511,6 +520,7 @@ module rdq_iss (
       .iq_src0            (iq_src0),
       .iq_dst             (iq_dst),
       .iq_host            (iq_host),
+      .iq_host_par        (iq_host_par),
       .dec_use_src0       (dec_use_src0),
       .dec_use_src1       (dec_use_src1),
       .dec_use_src2       (dec_use_src2),
@@ -584,6 +594,8 @@ module rdq_iss (
       .iss_src1_e1        (iss_src1_e1),
       .iss_src2_e1        (iss_src2_e1),
       .iss_host_e1        (iss_host_e1),
+      .iss_par0_e1        (iss_par0_e1),
+      .iss_host_par_e1    (iss_host_par_e1),
       .iss_check_is       (iss_check_is),
       .iss_psrc_e2        (iss_psrc_e2)
   );
@@ -719,6 +731,8 @@ module rdq_iss (
       .ctl_src1_e1      (iss_src1_e1),
       .ctl_host_e1      (iss_host_e1),
       .ctl_host_e2      (iss_host_e2),
+      .ctl_par0_e1      (iss_par0_e1),
+      .ctl_host_par_e1  (iss_host_par_e1),
       .ctl_chk_e6       (eng_chk_e6),
       .ctl_valid_all    (ctl_valid_all),
       .ctl_opcode_all   (ctl_opcode_all),
@@ -730,7 +744,8 @@ module rdq_iss (
       .ctl_arith_e8     (ctl_arith_e8),
       .ctl_pass_e8      (ctl_pass_e8),
       .ctl_div_e8       (ctl_div_e8),
-      .ctl_pass_data_e8 (ctl_pass_data_e8)
+      .ctl_pass_data_e8 (ctl_pass_data_e8),
+      .ctl_pass_par_e8  (ctl_pass_par_e8)
   );
 
   // Stage outputs

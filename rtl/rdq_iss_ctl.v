@@ -25,6 +25,8 @@ module rdq_iss_ctl (
     ctl_src0_e1,
     ctl_src1_e1,
     ctl_host_e1,
+    ctl_par0_e1,
+    ctl_host_par_e1,
     ctl_host_e2,
     ctl_chk_e6,
     ctl_valid_all,
@@ -37,7 +39,8 @@ module rdq_iss_ctl (
     ctl_arith_e8,
     ctl_pass_e8,
     ctl_div_e8,
-    ctl_pass_data_e8
+    ctl_pass_data_e8,
+    ctl_pass_par_e8
 );
 
   `include "rdq_defs.vh"
@@ -86,6 +89,8 @@ module rdq_iss_ctl (
   input wire [RDQ_DATA_W-1:0] ctl_src1_e1;
   input wire [RDQ_HOST_W-1:0] ctl_host_e1;
   output reg [RDQ_HOST_W-1:0] ctl_host_e2;
+  input wire [RDQ_PAR_W-1:0] ctl_par0_e1;
+  input wire [1:0] ctl_host_par_e1;
 
   // Residue check results of the engines
   input wire [RDQ_CHK_W-1:0] ctl_chk_e6;
@@ -104,6 +109,7 @@ module rdq_iss_ctl (
   output wire ctl_pass_e8;
   output wire ctl_div_e8;
   output wire [RDQ_DATA_W-1:0] ctl_pass_data_e8;
+  output wire [RDQ_PAR_W-1:0] ctl_pass_par_e8;
 
   // --------------------------------------------------------------------------
   // Control shift register
@@ -277,31 +283,81 @@ module rdq_iss_ctl (
     endcase
   end
 
+  // --------------------------------------------------------------------------
+  // Pass-through parity
+  // --------------------------------------------------------------------------
+  // The parity of source 0 goes along with its words. A sign operation
+  // changes one bit, so the parity of that word is corrected by the old and
+  // the new sign rather than formed again from the data. A cleared word has
+  // parity 0.
+  wire ctl_old_sign_e1 = ctl_narrow_e1 ? ctl_src0_e1[CTL_HALF-1] : ctl_src0_e1[RDQ_DATA_W-1];
+  wire ctl_sign_flip_e1 = ctl_old_sign_e1 ^ ctl_sign_e1;
+  reg [RDQ_PAR_W-1:0] ctl_sign_par_e1;
+  reg [RDQ_PAR_W-1:0] ctl_store_par_e1;
+  reg [RDQ_PAR_W-1:0] ctl_pass_par_e1;
+
+  always @(*) begin
+    if (ctl_narrow_e1) begin
+      ctl_sign_par_e1 = {2'b00, ctl_par0_e1[1] ^ ctl_sign_flip_e1, ctl_par0_e1[0]};
+    end else begin
+      ctl_sign_par_e1 = {ctl_par0_e1[3] ^ ctl_sign_flip_e1, ctl_par0_e1[2:0]};
+    end
+  end
+
+  always @(*) begin
+    case (ctl_format_e1)
+      RDQ_FMT_D32: ctl_store_par_e1 = {3'b000, ctl_par0_e1[0]};
+      RDQ_FMT_D64, RDQ_FMT_B64: ctl_store_par_e1 = {2'b00, ctl_par0_e1[1:0]};
+      default: ctl_store_par_e1 = ctl_par0_e1;
+    endcase
+  end
+
+  always @(*) begin
+    case (ctl_opcode_e1)
+      RDQ_OP_MVHL: ctl_pass_par_e1 = {ctl_par0_e1[3:2], ctl_host_par_e1};
+      RDQ_OP_MVHH: ctl_pass_par_e1 = {ctl_host_par_e1, ctl_par0_e1[1:0]};
+      RDQ_OP_MVRL: ctl_pass_par_e1 = {2'b00, ctl_par0_e1[1:0]};
+      RDQ_OP_MVRH: ctl_pass_par_e1 = {2'b00, ctl_par0_e1[3:2]};
+      RDQ_OP_WRCR: ctl_pass_par_e1 = {2'b00, ctl_host_par_e1};
+      RDQ_OP_NEG, RDQ_OP_ABS, RDQ_OP_CPSGN: ctl_pass_par_e1 = ctl_sign_par_e1;
+      RDQ_OP_ST: ctl_pass_par_e1 = ctl_store_par_e1;
+      default: ctl_pass_par_e1 = {RDQ_PAR_W{1'b0}};
+    endcase
+  end
+
   // Stages E2 to E8 load only behind a pass-through operation.
   wire [(CTL_STAGES-1)*RDQ_DATA_W-1:0] ctl_pass_data_all;
+  wire [ (CTL_STAGES-1)*RDQ_PAR_W-1:0] ctl_pass_par_all;
 
   genvar stage;
   generate
     for (stage = 0; stage < CTL_STAGES - 1; stage = stage + 1) begin : gen_pass
       reg  [RDQ_DATA_W-1:0] data_q;
+      reg  [ RDQ_PAR_W-1:0] par_q;
       wire [RDQ_DATA_W-1:0] data_in;
+      wire [ RDQ_PAR_W-1:0] par_in;
 
       if (stage == 0) begin : gen_first
         assign data_in = ctl_pass_data_e1;
+        assign par_in  = ctl_pass_par_e1;
       end else begin : gen_next
         assign data_in = ctl_pass_data_all[(stage-1)*RDQ_DATA_W+:RDQ_DATA_W];
+        assign par_in  = ctl_pass_par_all[(stage-1)*RDQ_PAR_W+:RDQ_PAR_W];
       end
 
       always @(posedge clk) begin
         if (ctl_valid_q[stage] && ctl_pass_q[stage]) begin
           data_q <= data_in;
+          par_q  <= par_in;
         end
       end
 
       assign ctl_pass_data_all[stage*RDQ_DATA_W+:RDQ_DATA_W] = data_q;
+      assign ctl_pass_par_all[stage*RDQ_PAR_W+:RDQ_PAR_W]    = par_q;
     end
   endgenerate
 
   assign ctl_pass_data_e8 = ctl_pass_data_all[(CTL_STAGES-2)*RDQ_DATA_W+:RDQ_DATA_W];
+  assign ctl_pass_par_e8  = ctl_pass_par_all[(CTL_STAGES-2)*RDQ_PAR_W+:RDQ_PAR_W];
 
 endmodule

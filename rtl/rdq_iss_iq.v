@@ -28,7 +28,8 @@ module rdq_iss_iq (
     iq_src2,
     iq_dst,
     iq_tag,
-    iq_host
+    iq_host,
+    iq_host_par
 );
 
   `include "rdq_defs.vh"
@@ -36,7 +37,8 @@ module rdq_iss_iq (
   localparam integer IQ_CNT_W = 2;
 
   // Entry layout
-  localparam integer IQ_HOST_LO = 0;
+  localparam integer IQ_HPAR_LO = 0;
+  localparam integer IQ_HOST_LO = IQ_HPAR_LO + 2;
   localparam integer IQ_TAG_LO = IQ_HOST_LO + RDQ_HOST_W;
   localparam integer IQ_DST_LO = IQ_TAG_LO + RDQ_TAG_W;
   localparam integer IQ_SRC2_LO = IQ_DST_LO + RDQ_REG_W;
@@ -79,6 +81,7 @@ module rdq_iss_iq (
   output wire [RDQ_REG_W-1:0] iq_dst;
   output wire [RDQ_TAG_W-1:0] iq_tag;
   output wire [RDQ_HOST_W-1:0] iq_host;
+  output wire [1:0] iq_host_par;
 
   // --------------------------------------------------------------------------
   // Entries
@@ -89,6 +92,14 @@ module rdq_iss_iq (
   reg [IQ_W-1:0] iq_second_q;
 
   wire iq_push = issue_valid && issue_ready;
+
+  // The host half of MVHL and MVHH becomes a register value, so its word
+  // parity is formed here, where the data enters the unit, and travels with
+  // it to E8.
+  wire [1:0] iq_in_host_par = {
+    ^issue_host[2*RDQ_WORD_W-1:RDQ_WORD_W], ^issue_host[RDQ_WORD_W-1:0]
+  };
+
   wire [IQ_W-1:0] iq_in = {
     issue_opcode,
     issue_format,
@@ -98,7 +109,8 @@ module rdq_iss_iq (
     issue_src2,
     issue_dst,
     issue_tag,
-    issue_host
+    issue_host,
+    iq_in_host_par
   };
 
   always @(*) begin
@@ -149,15 +161,16 @@ module rdq_iss_iq (
   // --------------------------------------------------------------------------
   // Head fields
   // --------------------------------------------------------------------------
-  assign iq_valid  = (iq_count_q != 2'd0);
-  assign iq_opcode = iq_head_q[IQ_OPC_LO+:RDQ_OPC_W];
-  assign iq_format = iq_head_q[IQ_FMT_LO+:RDQ_FMT_W];
-  assign iq_rm     = iq_head_q[IQ_RM_LO+:RDQ_RM_W];
-  assign iq_src0   = iq_head_q[IQ_SRC0_LO+:RDQ_REG_W];
-  assign iq_src1   = iq_head_q[IQ_SRC1_LO+:RDQ_REG_W];
-  assign iq_src2   = iq_head_q[IQ_SRC2_LO+:RDQ_REG_W];
-  assign iq_dst    = iq_head_q[IQ_DST_LO+:RDQ_REG_W];
-  assign iq_tag    = iq_head_q[IQ_TAG_LO+:RDQ_TAG_W];
-  assign iq_host   = iq_head_q[IQ_HOST_LO+:RDQ_HOST_W];
+  assign iq_valid    = (iq_count_q != 2'd0);
+  assign iq_opcode   = iq_head_q[IQ_OPC_LO+:RDQ_OPC_W];
+  assign iq_format   = iq_head_q[IQ_FMT_LO+:RDQ_FMT_W];
+  assign iq_rm       = iq_head_q[IQ_RM_LO+:RDQ_RM_W];
+  assign iq_src0     = iq_head_q[IQ_SRC0_LO+:RDQ_REG_W];
+  assign iq_src1     = iq_head_q[IQ_SRC1_LO+:RDQ_REG_W];
+  assign iq_src2     = iq_head_q[IQ_SRC2_LO+:RDQ_REG_W];
+  assign iq_dst      = iq_head_q[IQ_DST_LO+:RDQ_REG_W];
+  assign iq_tag      = iq_head_q[IQ_TAG_LO+:RDQ_TAG_W];
+  assign iq_host     = iq_head_q[IQ_HOST_LO+:RDQ_HOST_W];
+  assign iq_host_par = iq_head_q[IQ_HPAR_LO+:2];
 
 endmodule

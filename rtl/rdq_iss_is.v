@@ -11,6 +11,7 @@ module rdq_iss_is (
     iq_src0,
     iq_dst,
     iq_host,
+    iq_host_par,
     dec_use_src0,
     dec_use_src1,
     dec_use_src2,
@@ -84,6 +85,8 @@ module rdq_iss_is (
     iss_src1_e1,
     iss_src2_e1,
     iss_host_e1,
+    iss_par0_e1,
+    iss_host_par_e1,
     iss_check_is,
     iss_psrc_e2
 );
@@ -100,6 +103,7 @@ module rdq_iss_is (
   input wire [RDQ_REG_W-1:0] iq_src0;
   input wire [RDQ_REG_W-1:0] iq_dst;
   input wire [RDQ_HOST_W-1:0] iq_host;
+  input wire [1:0] iq_host_par;
   input wire dec_use_src0;
   input wire dec_use_src1;
   input wire dec_use_src2;
@@ -185,6 +189,8 @@ module rdq_iss_is (
   output reg [RDQ_DATA_W-1:0] iss_src1_e1;
   output reg [RDQ_DATA_W-1:0] iss_src2_e1;
   output reg [RDQ_HOST_W-1:0] iss_host_e1;
+  output reg [RDQ_PAR_W-1:0] iss_par0_e1;
+  output reg [1:0] iss_host_par_e1;
 
   // Operand parity check
   output wire iss_check_is;
@@ -358,7 +364,6 @@ module rdq_iss_is (
   assign iss_st_size = dec_msize;
 
   // E1 input flops
-  reg [RDQ_PAR_W-1:0] iss_par0_e1;
   reg [RDQ_PAR_W-1:0] iss_par1_e1;
   reg [RDQ_PAR_W-1:0] iss_par2_e1;
   reg [RDQ_PAR_W-1:0] iss_words0_e1;
@@ -367,16 +372,17 @@ module rdq_iss_is (
 
   always @(posedge clk) begin
     if (iss_fire_is) begin
-      iss_src0_e1   <= iss_data0_is;
-      iss_src1_e1   <= iss_data1_is;
-      iss_src2_e1   <= iss_data2_is;
-      iss_host_e1   <= iq_host;
-      iss_par0_e1   <= iss_par0_is;
-      iss_par1_e1   <= iss_par1_is;
-      iss_par2_e1   <= iss_par2_is;
-      iss_words0_e1 <= iss_words0_is;
-      iss_words1_e1 <= iss_words1_is;
-      iss_words2_e1 <= iss_words2_is;
+      iss_src0_e1     <= iss_data0_is;
+      iss_src1_e1     <= iss_data1_is;
+      iss_src2_e1     <= iss_data2_is;
+      iss_host_e1     <= iq_host;
+      iss_host_par_e1 <= iq_host_par;
+      iss_par0_e1     <= iss_par0_is;
+      iss_par1_e1     <= iss_par1_is;
+      iss_par2_e1     <= iss_par2_is;
+      iss_words0_e1   <= iss_words0_is;
+      iss_words1_e1   <= iss_words1_is;
+      iss_words2_e1   <= iss_words2_is;
     end
   end
 

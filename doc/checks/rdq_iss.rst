@@ -13,9 +13,11 @@ The issue unit carries one even-parity bit per 32-bit word beside every
 register value it holds or moves, checks the words each operation reads in
 E1, checks the words that leave in ``retire_host`` at commit, and turns the
 residue check results of the datapaths into precise or deferred ``CHK``
-traps. Parity is formed in two places only: from the E8 result
-(``iss_data_e8``, the pass-through data and the merged half moves included)
-and, by the register file, when a load response is registered. The E8 parity
+traps. Parity is formed in three places: from the pipeline and engine result
+at E8 (``pak_data_e8``), by the register file when a load response is
+registered, and from ``issue_host`` where it is written into the issue queue.
+A pass-through result carries the parity of its source along the control
+line, and the E8 parity of that result is the carried parity. The E8 parity
 goes to the completion buffer, to the E8 forward into the E1 operand flops
 and to register write port 1. Nothing else forms parity again.
 
@@ -35,6 +37,9 @@ Flop                                                  Bits   Contents
 ``u_iss.u_cb.gen_entry[i].chk_mask_q``                9      CHK mask
 ``u_iss.u_cb.gen_entry[i].e1_q``                      1      E1 result has joined the entry
 ``u_iss.u_ctl.ctl_chk_e7_q``, ``ctl_chk_e8_q``        9      engine check results, E7 and E8
+``u_iss.u_iq.iq_head_q``, ``iq_second_q`` bits 1:0    2      parity of host words 0 and 1
+``u_iss.u_is.iss_host_par_e1``                        2      parity of ``iss_host_e1``
+``u_iss.u_ctl.gen_pass[s].par_q``                     4      parity of the pass-through data
 ====================================================  =====  ==============================
 
 2  Checks
@@ -69,15 +74,49 @@ host operands, ``LD``, ``RDCR``,          none                none
 The count of ``SCALEB``, the integers of ``CVTSF`` and ``CVTUF`` and the host
 half of the half moves come from ``issue_host`` and are not checked.
 
-2.2  Entry check at commit
---------------------------
+2.2  Pass-through parity
+------------------------
+
+A pass-through result is formed in E1 from the source 0 flop and the host
+flop, and its parity is formed beside it from ``iss_par0_e1`` and
+``iss_host_par_e1`` as listed below. A word that is cleared gets parity 0. A
+sign operation changes one bit of the source, so the parity of the word that
+holds the sign is the source parity with the old and the new sign added. At
+E8 the carried parity replaces the parity formed from the data, so a flip of
+a pass-through flop between E2 and E8 reaches the completion buffer as a
+value with bad parity. It is then found by the E1 check of a reader, by the
+entry check of a host result, or by the data check of a store in the
+register file.
+
+========================================  ==============================================
+Operation                                 Parity of result words 3, 2, 1, 0
+========================================  ==============================================
+``MVHL``                                  source words 3 and 2, host words 1 and 0
+``MVHH``                                  host words 1 and 0, source words 1 and 0
+``MVRL``                                  0, 0, source words 1 and 0
+``MVRH``                                  0, 0, source words 3 and 2
+``WRCR``                                  0, 0, host words 1 and 0
+``NEG``, ``ABS``, ``CPSGN`` in D64        0, 0, source word 1 with the sign change, word 0
+``NEG``, ``ABS``, ``CPSGN`` otherwise     source word 3 with the sign change, words 2 to 0
+``ST`` in D32                             0, 0, 0, source word 0
+``ST`` in D64 or B64                      0, 0, source words 1 and 0
+``ST`` in D128 or B128                    source words 3 to 0
+``RDCR``                                  0, 0, 0, 0
+========================================  ==============================================
+
+The host parity is formed once, from ``issue_host`` as it is written into the
+issue queue, and travels with the host field to the E1 flop. Only the half
+moves and ``WRCR`` use it.
+
+2.3  Entry check at commit
+----------------------------
 
 At the head, the words 0 and 1 of a done entry whose result leaves in
 ``retire_host`` are compared with ``par_q``. Each entry forms this term from
 its own flops, so the one-hot head select stays last on the commit path. A
 failure sets mask bit ``ENTRY``.
 
-2.3  Residue results
+2.4  Residue results
 --------------------
 
 ``eng_chk_e6`` is taken for the operation in E6 when that stage is valid,
@@ -117,7 +156,9 @@ uncommitted divide, and the uncommitted stores and loads in the register
 file. The waiting report is completed with ``retire_trap`` 1, cause ``CHK``,
 flags 0 and the CHK mask (``STORE`` for the store). The failing divide still
 writes its register through port 1 unless a younger commit has written it,
-with every bit of ``rf_wpar1`` inverted, and it adds no sticky flag. The trap
+with every bit of ``rf_wpar1`` inverted, and it adds no sticky flag. The
+CHK mask of the divide's report holds ``DDIV`` or ``BDIV``, and also ``ADD``
+when ``add_chk_e8`` failed for the divide's result in the same E8 cycle. The trap
 is then outstanding until ``trap_ack``. A deferred error that arrives while a
 trap is outstanding flushes an empty unit and is released by the same
 acknowledge.
@@ -137,6 +178,11 @@ Flop                                    Covered
                                         when read, in E1 of a consumer or in
                                         the register file), and words 0 and 1
                                         of a host result at commit
+``u_iss.u_ctl.gen_pass[s].data_q``      E2 to E8, by the carried parity,
+                                        checked where the value is next read
+Host words 0 and 1 of ``MVHL``,         from the issue queue write to commit,
+``MVHH`` and ``WRCR`` (issue queue,     by the host parity
+``iss_host_e1``, pass line)
 ======================================  =====================================
 
 The flops of the unit listed below are not covered by parity or residue.
@@ -148,17 +194,16 @@ Report queue (64 reports, output register, pending,   5472
 pointers, store report indices)
 Control register (enables, sticky flags, rounding)    13
 Tags (issue queue, completion buffer, divide)         152
-Addresses and host data (issue queue host field,      256
-``iss_host_e1``, ``ctl_host_e2``)
-Pass-through data of the control line, E2 to E8       896
-(``u_ctl.gen_pass[*].data_q``)
+Addresses and host operands (issue queue host field,  256
+``iss_host_e1``, ``ctl_host_e2``), except the host
+half of a half move or ``WRCR``
 Error masks, word masks, E1 flags and check line      241
 ====================================================  ======
 
-The pass-through data is formed in E1 from checked operands and receives its
-parity in E8, so a fault in its E2 to E8 flops gives a wrong value with good
-parity. Control state (valid, done and decode bits, scoreboard, slot records,
-divide state) is not covered either.
+The word of a sign operation that holds the sign is covered only for the
+bits other than the sign, because the new sign is taken from data in E1.
+Control state (valid, done and decode bits, scoreboard, slot records, divide
+state) is not covered either.
 
 5  Fault Injection
 ==================
@@ -169,3 +214,6 @@ defined (``FAULT_TESTS`` in the Makefile). It flips E1 parity bits, forces
 raises ``eng_chk_e6``, ``add_chk_e8`` and ``rf_st_error`` for one operation,
 and checks the trap, cause, mask, discarded younger work and unchanged
 destination that the rules above give.
+
+The unit testbench ``dv/units/iss_ctl`` checks the pass-through parity of the
+table in section 2.2, with good parity and with one bad source or host word.

@@ -766,8 +766,9 @@ module rdq_iss_chk (
   localparam integer CHK_SEQ_W = RDQ_CB_IDX_W + 1;
   localparam integer CHK_AGE_W = 4;
   localparam integer CHK_RSEQ_W = RDQ_RQ_IDX_W + 1;
+  // The issue queue entry ends with the two parity bits of the host field.
   localparam integer CHK_IQ_W = RDQ_OPC_W + RDQ_FMT_W + RDQ_RM_W + 4 * RDQ_REG_W + RDQ_TAG_W +
-      RDQ_HOST_W;
+      RDQ_HOST_W + 2;
 
   wire                    chk_rq_pop = retire_valid && retire_ready;
   wire                    chk_head_ready = cb_valid[cb_head] && cb_done[cb_head];

@@ -1,5 +1,5 @@
 # ============================================================================
-# test_iss_ctl.py : engine hand-back, flush and store data on the control line
+# test_iss_ctl.py : engine hand-back, flush and pass data on the control line
 # ============================================================================
 import random
 import sys
@@ -40,7 +40,8 @@ class Line:
                      "ctl_opcode", "ctl_format", "ctl_rm", "ctl_index", "ctl_arith",
                      "ctl_pass", "ctl_inject", "ctl_inject_div", "ctl_inject_opcode",
                      "ctl_inject_format", "ctl_inject_rm", "ctl_inject_index",
-                     "ctl_src0_e1", "ctl_src1_e1", "ctl_host_e1"):
+                     "ctl_src0_e1", "ctl_src1_e1", "ctl_host_e1", "ctl_par0_e1",
+                     "ctl_host_par_e1", "ctl_chk_e6"):
             getattr(dut, name).value = 0
 
     async def start(self):
@@ -180,3 +181,96 @@ async def test_store_data(dut):
         data = int(dut.ctl_pass_data_e8.value)
         assert data == value & mask, f"format {fmt}: {data:#x}, wanted {value & mask:#x}"
         await line.step()
+
+
+# ----------------------------------------------------------------------------
+# Pass-through parity
+# ----------------------------------------------------------------------------
+def parity(value, words=4):
+    return sum((((value >> (32 * word)) & MASK32).bit_count() & 1) << word
+               for word in range(words))
+
+
+# Pass-through operations and formats: the E8 data follows the rules of the
+# interface specification, and the E8 parity must be the parity of that data
+# when the source and host parity are good.
+PASS_OPS = ((OP.MVHL, defs.FMT_D128), (OP.MVHH, defs.FMT_D128), (OP.MVRL, defs.FMT_D128),
+            (OP.MVRH, defs.FMT_D128), (OP.WRCR, defs.FMT_D128), (OP.NEG, defs.FMT_D64),
+            (OP.NEG, defs.FMT_D128), (OP.ABS, defs.FMT_D64), (OP.ABS, defs.FMT_B128),
+            (OP.CPSGN, defs.FMT_D64), (OP.CPSGN, defs.FMT_D128), (OP.ST, defs.FMT_D32),
+            (OP.ST, defs.FMT_D64), (OP.ST, defs.FMT_B128))
+
+# Result words that come from source 0 and from the host data, by opcode
+SOURCE_WORDS = {OP.MVHL: ((2, 2), (3, 3)), OP.MVHH: ((0, 0), (1, 1)),
+                OP.MVRL: ((0, 0), (1, 1)), OP.MVRH: ((2, 0), (3, 1))}
+HOST_WORDS = {OP.MVHL: ((0, 0), (1, 1)), OP.MVHH: ((0, 2), (1, 3)),
+              OP.WRCR: ((0, 0), (1, 1))}
+
+
+async def pass_through(line, opcode, fmt, value, other, host, par0, host_par):
+    dut = line.dut
+    line.issue(opcode, fmt, index=5, passed=True)
+    await line.step()
+    dut.ctl_src0_e1.value = value
+    dut.ctl_src1_e1.value = other
+    dut.ctl_host_e1.value = host
+    dut.ctl_par0_e1.value = par0
+    dut.ctl_host_par_e1.value = host_par
+    for _ in range(STAGES - 1):
+        await line.step()
+    await ReadOnly()
+    data = int(dut.ctl_pass_data_e8.value)
+    par = int(dut.ctl_pass_par_e8.value)
+    await line.step()
+    return data, par
+
+
+@cocotb.test()
+async def test_pass_parity(dut):
+    """With good source and host parity, every pass-through result reaches
+    E8 with the parity of its data."""
+    line = Line(dut)
+    await line.start()
+    rng = random.Random(11)
+    for opcode, fmt in PASS_OPS:
+        for _ in range(8):
+            value = rng.getrandbits(128)
+            host = rng.getrandbits(64)
+            data, par = await pass_through(line, opcode, fmt, value, rng.getrandbits(128), host,
+                                           parity(value), parity(host, 2))
+            assert par == parity(data), (
+                f"opcode {opcode} format {fmt}: parity {par:#x} of {data:#x}, "
+                f"wanted {parity(data):#x}")
+
+
+@cocotb.test()
+async def test_pass_parity_carried(dut):
+    """A bad parity bit of source 0 or of the host data reaches E8 in the
+    result word that its data went to, and in no other, so the value is not
+    given fresh parity on the way."""
+    line = Line(dut)
+    await line.start()
+    rng = random.Random(12)
+    for opcode, words in SOURCE_WORDS.items():
+        for source, result in words:
+            value = rng.getrandbits(128)
+            host = rng.getrandbits(64)
+            data, par = await pass_through(line, opcode, defs.FMT_D128, value, 0, host,
+                                           parity(value) ^ (1 << source), parity(host, 2))
+            assert par == parity(data) ^ (1 << result), (
+                f"opcode {opcode}: bad source word {source} gave parity {par:#x} of {data:#x}")
+    for opcode, words in HOST_WORDS.items():
+        for source, result in words:
+            value = rng.getrandbits(128)
+            host = rng.getrandbits(64)
+            data, par = await pass_through(line, opcode, defs.FMT_D128, value, 0, host,
+                                           parity(value), parity(host, 2) ^ (1 << source))
+            assert par == parity(data) ^ (1 << result), (
+                f"opcode {opcode}: bad host word {source} gave parity {par:#x} of {data:#x}")
+    for fmt, top in ((defs.FMT_D64, 1), (defs.FMT_D128, 3)):
+        for opcode in (OP.NEG, OP.ABS, OP.CPSGN):
+            value = rng.getrandbits(128)
+            data, par = await pass_through(line, opcode, fmt, value, rng.getrandbits(128), 0,
+                                           parity(value) ^ (1 << top), 0)
+            assert par == parity(data) ^ (1 << top), (
+                f"opcode {opcode} format {fmt}: bad sign word gave parity {par:#x}")
