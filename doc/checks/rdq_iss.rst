@@ -213,7 +213,14 @@ defined (``FAULT_TESTS`` in the Makefile). It flips E1 parity bits, forces
 ``par_q``, ``par_mask_q`` and ``chk_mask_q`` of the operation's entry, and
 raises ``eng_chk_e6``, ``add_chk_e8`` and ``rf_st_error`` for one operation,
 and checks the trap, cause, mask, discarded younger work and unchanged
-destination that the rules above give.
+destination that the rules above give. It also flips a bit of ``ldq_wb_par``
+in the cycle of a load response, takes a deferred divide error while the
+trap of a younger operation is outstanding, and takes one in a cycle in which
+a done operation waits at the head. In this branch ``rdq_top`` forms the read
+and load parity from the data, so a flip of the registered load data itself
+cannot be told from good data, and a later read of a register written with
+bad parity finds good parity. Those cases need the parity storage of the
+register file.
 
 The unit testbench ``dv/units/iss_ctl`` checks the pass-through parity of the
 table in section 2.2, with good parity and with one bad source or host word.

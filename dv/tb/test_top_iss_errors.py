@@ -58,8 +58,9 @@ class Report:
 # ----------------------------------------------------------------------------
 class Bench:
     """Drives rdq_top directly, takes every report, accepts every memory
-    request at once and acknowledges a trap only when told to. Injection
-    hooks run right after a rising edge, in the cycle named by the hook."""
+    request at once, answers a load two cycles later from its own memory
+    and acknowledges a trap only when told to. Injection hooks run right
+    after a rising edge, in the cycle named by the hook."""
 
     def __init__(self, dut):
         self.dut = dut
@@ -72,6 +73,11 @@ class Bench:
         self.next_tag = 0
         self.ack = False
         self.port1 = []
+        self.port0 = []
+        self.memory = {}
+        self.loads = []
+        self.deferred = []
+        self.flushes = []
 
     async def start(self):
         dut = self.dut
@@ -111,6 +117,13 @@ class Bench:
                 dut.issue_tag.value = op.tag
             dut.trap_ack.value = int(self.ack)
             self.ack = False
+            answer = self.loads[0] if self.loads and self.loads[0][0] <= self.cycle else None
+            dut.mrsp_valid.value = int(answer is not None)
+            if answer is not None:
+                self.loads.pop(0)
+                dut.mrsp_tag.value = answer[1]
+                dut.mrsp_data.value = answer[2]
+                dut.mrsp_error.value = 0
             await ReadOnly()
             if op is not None and int(dut.issue_ready.value):
                 self.queue.pop(0)
@@ -123,6 +136,18 @@ class Bench:
                                            int(dut.retire_host.value)))
             if int(self.iss.rf_wen1.value):
                 self.port1.append((int(self.iss.rf_wdata1.value), int(self.iss.rf_wpar1.value)))
+            if int(self.iss.rf_wen0.value):
+                self.port0.append((self.cycle, int(self.iss.rf_waddr0.value),
+                                   int(self.iss.rf_wdata0.value), int(self.iss.rf_wpar0.value)))
+            if int(self.iss.iss_obs_dwb_fire.value):
+                self.deferred.append(self.cycle)
+            if int(self.iss.iss_flush.value):
+                self.flushes.append(self.cycle)
+            if (int(dut.mreq_valid.value) and int(dut.mreq_ready.value)
+                    and not int(dut.mreq_write.value)):
+                address = int(dut.mreq_addr.value)
+                self.loads.append((self.cycle + 2, int(dut.mreq_tag.value),
+                                   self.memory.get(address, 0)))
             await RisingEdge(dut.clk)
             self.cycle += 1
 
@@ -487,3 +512,139 @@ async def test_deferred_store(dut):
     bench.queue.clear()
     await bench.acknowledge()
     assert await bench.read_reg(10) == OLD, "r10 written by a discarded multiply"
+
+
+# ----------------------------------------------------------------------------
+# Load parity
+# ----------------------------------------------------------------------------
+LOADED = 0x0123_4567_89AB_CDEF_FEDC_BA98_7654_3210
+
+
+def flip_load_parity(word):
+    """Flip one bit of ldq_wb_par in the cycle of the registered load
+    response. The register file side forms this parity in rdq_top in this
+    branch, so the net is forced there."""
+    def condition(bench):
+        if not int(bench.dut.ldq_wb_valid.value):
+            return False
+        good = int(bench.dut.ldq_wb_par.value)
+        bench.dut.ldq_wb_par.value = Force(good ^ (1 << word))
+        bench.when(lambda b: True, lambda b: setattr(b.dut.ldq_wb_par, "value", Release()))
+        return True
+    return condition
+
+
+@cocotb.test()
+async def test_load_parity(dut):
+    """A load response with a bad parity bit in word 0 is written with that
+    parity through port 0, and a reader of word 0 traps with PAR and mask
+    S0. The same load without the fault reads back unchanged."""
+    bench = await open_bench(dut)
+    await setup(bench)
+    bench.memory[0x200] = LOADED
+    load = bench.post(Op(OP.LD, FMT.D128, dst=14, host=0x200))
+    reader = bench.post(Op(OP.MVRL, src0=14, dst=0))
+    bench.hooks.append(flip_load_parity(0))
+    report = await bench.report_of(load)
+    assert not report.trap, f"the load itself trapped: {report}"
+    writes = [w for w in bench.port0 if w[1] == 14]
+    assert writes, "the load did not write r14 through port 0"
+    _, _, data, par = writes[-1]
+    assert data == LOADED, f"r14 written with {data:#x}"
+    assert par == parity(LOADED) ^ 1, f"port 0 parity {par:#x} of the load, wanted word 0 bad"
+    report = await bench.report_of(reader)
+    expect_error(report, CAUSE.PAR, PSRC_S0)
+    await younger_discarded(bench, reader)
+
+    # Without the fault the same load and read report the loaded low half
+    load = bench.post(Op(OP.LD, FMT.D128, dst=14, host=0x200))
+    assert not (await bench.report_of(load)).trap
+    assert await bench.read_reg(14) == LOADED
+
+
+# ----------------------------------------------------------------------------
+# Deferred errors against other traps and commits
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def test_deferred_during_trap(dut):
+    """A divide that fails its check while the trap of a younger operation
+    is outstanding completes its report as CHK with mask DDIV ahead of that
+    trap's report, and one trap_ack releases issue."""
+    bench = await open_bench(dut)
+    await setup(bench)
+    k_ddiv16 = DEFS["RDQ_K_DDIV16"]
+    divide = bench.post(Op(OP.DIV, FMT.D64, src0=1, src1=3, dst=10))
+    younger = bench.post(Op(OP.ADD, FMT.D64, src0=1, src1=2, dst=9))
+    bench.at_stage(younger, 1, flip_e1(1, 0))
+    bench.at_stage(divide, k_ddiv16 + 2, pulse(dut.eng_chk_e6, CHK_DDIV))
+    trap = await bench.report_of(younger)
+    expect_error(trap, CAUSE.PAR, PSRC_S1)
+    report = await bench.report_of(divide)
+    expect_error(report, CAUSE.CHK, CHK_DDIV)
+    assert len(bench.deferred) == 1, f"divide results left E8 in cycles {bench.deferred}"
+    assert bench.flushes and bench.flushes[0] < bench.deferred[0], (
+        f"flushes {bench.flushes}: the younger trap was not taken before the divide's error")
+    order = [r.tag for r in bench.reports]
+    assert order.index(divide) < order.index(younger), f"report order {order[-4:]}"
+    assert bench.port1, "the divide did not commit early"
+    data, par = bench.port1[-1]
+    assert par == parity(data) ^ 0xF, "port 1 parity of the failed divide is not inverted"
+
+    # Both traps are outstanding until one acknowledge
+    blocked = bench.post(Op(OP.ADD, FMT.D64, src0=1, src1=1, dst=12))
+    await bench.wait(30)
+    assert not int(dut.issue_ready.value), "issue_ready high before the acknowledge"
+    assert not [r for r in bench.reports if r.tag == blocked], "an operation issued before the ack"
+    bench.queue.clear()
+    await bench.acknowledge()
+    after = bench.post(Op(OP.ADD, FMT.D64, src0=1, src1=2, dst=13))
+    report = await bench.report_of(after, limit=60)
+    assert not report.trap, f"work after the single acknowledge trapped: {report}"
+    assert await bench.read_reg(9) == OLD, "r9 written by the trapped add"
+
+
+@cocotb.test()
+async def test_deferred_with_commit(dut):
+    """A divide fails its check in a cycle in which a done move waits at the
+    head. The move does not commit and never reports, every register keeps
+    the value of the last move that reported, and only the moves that
+    reported before the error changed a register."""
+    bench = await open_bench(dut)
+    await setup(bench)
+    for reg in range(16, 32):
+        await bench.move_in(reg, OLD)
+    k_ddiv16 = DEFS["RDQ_K_DDIV16"]
+    bench.port0.clear()
+    divide = bench.post(Op(OP.DIV, FMT.D64, src0=1, src1=3, dst=10))
+    moves = [bench.post(Op(OP.MVHL, src0=16 + index % 16, dst=16 + index % 16, host=index + 1))
+             for index in range(k_ddiv16 + 12)]
+    bench.at_stage(divide, k_ddiv16 + 2, pulse(dut.eng_chk_e6, CHK_DDIV))
+    report = await bench.report_of(divide)
+    expect_error(report, CAUSE.CHK, CHK_DDIV)
+    await bench.wait(40)
+    bench.queue.clear()
+    assert len(bench.deferred) == 1, f"divide results left E8 in cycles {bench.deferred}"
+    error_cycle = bench.deferred[0]
+
+    # The oldest move without a report was done before the error cycle, so
+    # it would have committed in that cycle.
+    reported = {r.tag for r in bench.reports}
+    committed = [tag for tag in moves if tag in reported]
+    assert committed and len(committed) < len(moves), "no move on each side of the error"
+    assert moves[:len(committed)] == committed, "moves reported out of order"
+    head = moves[len(committed)]
+    assert head in bench.issued, "the move at the head never issued"
+    assert bench.issued[head][0] + 9 <= error_cycle, (
+        f"move issued in cycle {bench.issued[head][0]} was not done by cycle {error_cycle}")
+    assert not [w for w in bench.port0 if w[0] == error_cycle], "a register written in the error cycle"
+    await bench.acknowledge()
+
+    # Registers follow the moves that reported, in program order
+    expected = {reg: OLD for reg in range(16, 32)}
+    for index, tag in enumerate(moves):
+        if tag in reported:
+            reg = 16 + index % 16
+            expected[reg] = (OLD & ~HALF) | (index + 1)
+    for reg, value in expected.items():
+        got = await bench.read_reg(reg)
+        assert got == value, f"r{reg} holds {got:#x}, wanted {value:#x}"
