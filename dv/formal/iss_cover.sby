@@ -1,7 +1,7 @@
 [options]
 mode cover
 depth 24
-timeout 600
+timeout 1800
 vcd_sim on
 
 [engines]

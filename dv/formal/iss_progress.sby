@@ -7,7 +7,7 @@ prove: mode prove
 prove: depth 4
 bmc: mode bmc
 bmc: depth 30
-timeout 600
+timeout 1800
 
 [engines]
 smtbmc yices

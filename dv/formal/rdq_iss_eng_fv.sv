@@ -936,8 +936,42 @@ module rdq_iss_eng_fv (
   wire early_allowed = m_div_live && m_div_ok && !m_div_early && m_div_index == cb_head &&
       cb_div[cb_head] && !div_finish;
 
-  // An operand parity error traps without waiting for the result.
+  // --------------------------------------------------------------------------
+  // Error reference
+  // --------------------------------------------------------------------------
+  // The error masks are read from the entry flops and the deferred divide
+  // check from the E8 mask of the unit. An undone entry with a PAR mask traps
+  // without waiting for its result.
   wire par_trap = commit && u_dut.u_cb.cb_par_trap_all[cb_head];
+
+  // The words each source reads, from the word table of the interface
+  // specification. Only the decoder's illegal flag is taken from the unit.
+  function automatic [RDQ_PAR_W-1:0] format_words(input [RDQ_FMT_W-1:0] format);
+    case (format)
+      RDQ_FMT_D32: format_words = 4'b0001;
+      RDQ_FMT_D64, RDQ_FMT_B64: format_words = 4'b0011;
+      default: format_words = 4'b1111;
+    endcase
+  endfunction
+
+  function automatic [3*RDQ_PAR_W-1:0] read_words(input [RDQ_OPC_W-1:0] opcode,
+                                                  input [RDQ_FMT_W-1:0] format);
+    case (opcode)
+      RDQ_OP_ADD, RDQ_OP_SUB, RDQ_OP_CMPQ, RDQ_OP_CMPS, RDQ_OP_MIN, RDQ_OP_MAX, RDQ_OP_QUANT,
+          RDQ_OP_SAMEQ, RDQ_OP_CPSGN, RDQ_OP_MUL, RDQ_OP_DIV:
+      read_words = {4'b0000, format_words(format), format_words(format)};
+      RDQ_OP_FMA: read_words = {3{format_words(format)}};
+      RDQ_OP_RINT, RDQ_OP_RINTX, RDQ_OP_SCALEB, RDQ_OP_LOGB, RDQ_OP_CLASS, RDQ_OP_NEG, RDQ_OP_ABS,
+          RDQ_OP_SQRT, RDQ_OP_CVTW, RDQ_OP_CVTN, RDQ_OP_CVTFS, RDQ_OP_CVTFU, RDQ_OP_CVTD32,
+          RDQ_OP_CVTD64, RDQ_OP_CVTD128, RDQ_OP_CVTB64, RDQ_OP_CVTB128, RDQ_OP_ST:
+      read_words = {8'h00, format_words(format)};
+      RDQ_OP_MVHL, RDQ_OP_MVRH: read_words = {8'h00, 4'b1100};
+      RDQ_OP_MVHH, RDQ_OP_MVRL: read_words = {8'h00, 4'b0011};
+      default: read_words = '0;
+    endcase
+  endfunction
+
+  wire [3*RDQ_PAR_W-1:0] words_is = u_dut.dec_trap_ill ? '0 : read_words(is_opcode, is_format);
 
   // Entries whose E1 parity result has been written, in E2
   logic [RDQ_CB_DEPTH-1:0] e1_joined;
@@ -945,7 +979,7 @@ module rdq_iss_eng_fv (
   always @(posedge clk) begin
     for (int entry = 0; entry < RDQ_CB_DEPTH; entry++) begin
       if (alloc && cb_tail == entry) begin
-        e1_joined[entry] <= !u_dut.iss_check_is;
+        e1_joined[entry] <= words_is == '0;
       end else if (ctl_valid[1] && stage_index(1) == entry) begin
         e1_joined[entry] <= 1'b1;
       end
@@ -965,7 +999,10 @@ module rdq_iss_eng_fv (
   for (genvar entry = 0; entry < RDQ_CB_DEPTH; entry++) begin : gen_e1_joined
     always @(*) begin
       if (rst_n) begin
-        assert (!cb_valid[entry] || e1_joined[entry] == u_dut.u_cb.cb_e1_all[entry]);
+        assert (!(cb_valid[entry] && cb_div[entry]) ||
+            e1_joined[entry] == u_dut.u_cb.cb_e1_all[entry]);
+        assert (!(cb_valid[entry] && !cb_done[entry]) ||
+            u_dut.u_cb.cb_chk_all[entry*RDQ_CHK_W+:RDQ_CHK_W] == '0);
       end
     end
   end
@@ -976,14 +1013,21 @@ module rdq_iss_eng_fv (
       assert (!(alloc && trap));
       assert (!commit || (cb_valid[cb_head] && (cb_done[cb_head] || early_allowed || par_trap)));
       assert (early_commit == (commit && !cb_done[cb_head] && !par_trap));
+
+      // Precise errors
+      assert (!(u_dut.cb_head_error && (rf_wen0 || st_commit || u_dut.iss_retire_cm ||
+          u_dut.u_cr.cr_write)));
+      assert (!(commit && u_dut.cb_head_error) || trap);
       assert (!early_commit || (e1_joined[cb_head] && !u_dut.u_cb.cb_par_trap_all[cb_head]));
-      assert (!(commit && u_dut.cb_head_error) || (trap && !rf_wen0 && !st_commit &&
-          !u_dut.iss_retire_cm));
-      assert (!defer || (!commit && !rf_wen0 && !st_commit && trap && !u_dut.iss_retire_cm &&
-          !u_dut.u_cr.cr_write));
+
+      // Deferred errors
+      assert (!defer || (!commit && !rq_push && !rf_wen0 && !st_commit && trap &&
+          !u_dut.iss_retire_cm && !u_dut.u_cr.cr_write));
+      assert (!(defer && div_live && !div_early) || u_dut.iss_div_cancel);
       assert (!div_error || !u_dut.u_cr.cr_sticky);
       assert (!defer_q || (cb_count == '0 && u_dut.u_iq.iq_count_q == '0 &&
-          u_dut.iss_trap_pending_q && (ctl_valid & ~(ctl_div & {STAGES{div_early}})) == '0));
+          u_dut.iss_trap_pending_q && (ctl_valid & ~(ctl_div & {STAGES{div_early}})) == '0 &&
+          record_live[2:0] == '0 && (!record_live[3] || div_early)));
       assert (!commit || entry_seq[cb_head] == commit_seq);
       assert (!commit || !discarded[cb_head]);
       assert (SEQ_W'(alloc_seq - commit_seq) == SEQ_W'(cb_count));
@@ -1194,6 +1238,12 @@ module rdq_iss_eng_fv (
       cover (trap && dmul_hold != '0 && dmul_fma);
       cover (ctl_valid[E4] && ctl_engine[E4] && dfma_entry[stage_index(E4)]);
       cover (early_commit && m_div_dsqrt);
+
+      // Error traps
+      cover (par_trap && !cb_done[cb_head]);
+      cover (store_error && u_dut.cb_head_ready && !u_dut.rq_full);
+      cover (defer && u_dut.iss_trap_pending_q);
+      cover (div_error && rf_wen1);
     end
   end
 `endif

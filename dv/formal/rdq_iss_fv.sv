@@ -2,6 +2,16 @@
 // rdq_iss_fv.sv : formal harness of the issue unit
 // ============================================================================
 
+// A consumer reads the entry that the scoreboard names, so the parity proofs
+// need the scoreboard invariants. The buffer run, whose commit rule rests on
+// the parity proofs, therefore takes both sections too.
+`ifdef FV_CB
+`define FV_SB_STATE
+`endif
+`ifdef FV_SB
+`define FV_SB_STATE
+`endif
+
 module rdq_iss_fv (
     clk,
     rst_n,
@@ -83,7 +93,7 @@ module rdq_iss_fv (
   localparam integer SEQ_W = RDQ_CB_IDX_W + 1;
   localparam integer AGE_W = 4;
   localparam integer IQ_W = RDQ_OPC_W + RDQ_FMT_W + RDQ_RM_W + 4 * RDQ_REG_W + RDQ_TAG_W +
-      RDQ_HOST_W;
+      RDQ_HOST_W + 2;
   localparam integer RQ_W = RDQ_TAG_W + RDQ_FLAG_W + 1 + RDQ_CAUSE_W + RDQ_HOST_W;
 
   // --------------------------------------------------------------------------
@@ -276,7 +286,8 @@ module rdq_iss_fv (
     issue_src2,
     issue_dst,
     issue_tag,
-    issue_host
+    issue_host,
+    parity_of({64'h0, issue_host})[1:0]
   };
 
   // Age of an entry, in places behind the head
@@ -331,6 +342,55 @@ module rdq_iss_fv (
       assert (u_dut.u_rq.rq_out_valid_q || u_dut.u_rq.rq_count_q <= 1);
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Parity without a fault
+  // --------------------------------------------------------------------------
+`ifdef FV_SB_STATE
+  // Every source of a register value has good parity here, so the parity
+  // carried beside every value held in the unit agrees with its data, no
+  // check fails and no error trap is taken. An illegal operation is done at
+  // allocation and keeps the data of an older occupant, which it never uses.
+  wire [RDQ_HOST_W-1:0] iq_head_host = iq_head[2+:RDQ_HOST_W];
+  wire [RDQ_HOST_W-1:0] iq_second_host = iq_second[2+:RDQ_HOST_W];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (iq_count <= 2'(RDQ_IQ_DEPTH));
+      assert (!issue_ready || iq_count != 2'(RDQ_IQ_DEPTH));
+      assert (iq_count == 0 || parity_of({64'h0, iq_head_host})[1:0] == iq_head[1:0]);
+      assert (iq_count != 2 || parity_of({64'h0, iq_second_host})[1:0] == iq_second[1:0]);
+      assert (!ctl_valid[0] || (parity_of(u_dut.iss_src0_e1) == u_dut.u_is.iss_par0_e1 &&
+          parity_of(u_dut.iss_src1_e1) == u_dut.u_is.iss_par1_e1 &&
+          parity_of(u_dut.iss_src2_e1) == u_dut.u_is.iss_par2_e1 &&
+          parity_of({64'h0, u_dut.iss_host_e1})[1:0] == u_dut.u_is.iss_host_par_e1));
+      assert (!ctl_valid[1] || u_dut.u_is.iss_psrc_q == '0);
+      assert (u_dut.u_ctl.ctl_chk_e7_q == '0 && u_dut.u_ctl.ctl_chk_e8_q == '0);
+    end
+  end
+
+  for (genvar stage = 0; stage < RDQ_LAT_PIPE - 1; stage++) begin : gen_pass_parity
+    always @(posedge clk) begin
+      if (rst_n) begin
+        assert (!(ctl_valid[stage+1] && u_dut.u_ctl.ctl_pass_q[stage+1]) ||
+            parity_of(u_dut.u_ctl.gen_pass[stage].data_q) == u_dut.u_ctl.gen_pass[stage].par_q);
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < RDQ_CB_DEPTH; entry++) begin : gen_entry_parity
+    always @(posedge clk) begin
+      if (rst_n) begin
+        assert (!(cb_done[entry] && !u_dut.u_cb.cb_ill_all[entry]) ||
+            parity_of(u_dut.u_cb.gen_entry[entry].data_q) == u_dut.u_cb.gen_entry[entry].par_q);
+        assert (!(u_dut.u_cb.cb_ill_all[entry] && (cb_write_reg[entry] ||
+            u_dut.u_cb.cb_host_result_all[entry])));
+        assert (!cb_valid[entry] || (u_dut.u_cb.gen_entry[entry].par_mask_q == '0 &&
+            u_dut.u_cb.gen_entry[entry].chk_mask_q == '0));
+      end
+    end
+  end
+`endif
 
   // --------------------------------------------------------------------------
   // Completion buffer shape
@@ -427,7 +487,7 @@ module rdq_iss_fv (
   // --------------------------------------------------------------------------
   // Scoreboard
   // --------------------------------------------------------------------------
-`ifdef FV_SB
+`ifdef FV_SB_STATE
   logic                    race_q;
   logic [   RDQ_REG_W-1:0] race_reg_q;
   logic [RDQ_CB_IDX_W-1:0] race_index_q;
