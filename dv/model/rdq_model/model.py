@@ -221,7 +221,8 @@ class Model:
         # Precise errors
         parity = self.parity_mask(op)
         if isinstance(error, Trap):
-            if error.mask & ENTRY and op.opcode not in HOST_RESULT:
+            if (error.cause == defs.CAUSE_PAR and error.mask & ENTRY
+                    and op.opcode not in HOST_RESULT):
                 raise ValueError("only an operation with a host result has an ENTRY check")
             if error.cause == defs.CAUSE_PAR:
                 parity |= error.mask
