@@ -315,7 +315,7 @@ into the two free digit places below it. A negative operand enters as its nines'
 complement with a carry into digit 0, and the two operands are added to the
 shifted remainder by two rows of digit adders.
 
-The split of each digit magnitude is listed below, as |s| x 2S = a x 10S +
+The split of each digit magnitude is listed below, as abs(s) x 2S = a x 10S +
 b x 2S.
 
 ==========  ===  ========
@@ -341,7 +341,7 @@ the first step and 0 otherwise. The estimate is low by less than 0.1112 in
 units of 10W.
 
 With u_j = 10^-j, the remainder stays in -2S + u_j < W[j] < 2S + u_j, so
-|sqrt(x) - S[j]| < u_j. Digit k keeps this bound when L_k < 10 W[j] < U_k,
+abs(sqrt(x) - S[j]) < u_j. Digit k keeps this bound when L_k < 10 W[j] < U_k,
 with
 
 * L_k = (k - 1)(2S + (k - 1) u),
@@ -443,11 +443,11 @@ nine bits are converted into three BCD digits. Cycles t + 3 to t + 7 retire
 the other 55 bits, 11 a cycle, by shift-and-add-3 (integer to BCD), or 4
 digits a cycle as one multiply by 10^4 and add (BCD to integer), and t + 8
 places the window. The decimal fraction reaches E4 as the two-bit code of
-section 10.11, and the round-up is done by the injection.
+section 11.11, and the round-up is done by the injection.
 
 The multiplier resolves its product fully before E4, so ``bmul_carry_e4`` is
 zero, and ``bmul_cin_e4`` is zero for every operation but a radix conversion
-(section 11.3). Products whose window exponent would pass the
+(section 12.3). Products whose window exponent would pass the
 binary range the rounder handles are sent as 2^143 with sticky at the
 largest such exponent, and products far below the subnormal range as a round
 bit and sticky, so the round position always lies inside the window. The
@@ -609,8 +609,8 @@ Their data is read as an operand in IS and carried through the pipeline into
 the completion buffer entry. Commit copies the data into the store queue, and
 committed stores are sent in order, ahead of waiting loads. A store leaves
 the queue when the L1 accepts it, which completes its report, or when it is
-dropped because its data failed its parity check. Parity in this unit is
-described in ``doc/checks/rdq_rf.rst``.
+dropped because its data failed its parity check. Register and store
+parity is described in section 10.2.
 
 9  Reset
 ========
@@ -621,10 +621,1344 @@ instantiates. Control state is reset. Wide datapath flops are
 not, except the register file, which is architectural state. ``issue_ready``
 is held low for one more cycle after the internal reset ends.
 
-10  Stage interfaces
+10  Error detection
+===================
+
+The block checks the register values it holds and moves by parity, and its
+arithmetic by residues. The reports, masks and trap rules are those of
+section 16 of the interface specification.
+
+Every register value carries one even-parity bit per 32-bit word
+(``RDQ_PAR_W`` = 4), bit *w* being the XOR of bits 32\ *w* + 31 to
+32\ *w*. Parity is formed in three places only: from the E8 result
+(``pak_data_e8``, which also carries every engine result), in the load
+response register of ``rdq_rf``, and from ``issue_host`` where it is written
+into the issue queue. Every other unit keeps the parity that arrives with a
+value and never forms it again, so a fault in a held value stays visible as a
+word whose parity fails.
+
+A residue check compares the residue of a unit's result with a residue
+predicted from the unit's own inputs, captured when those inputs were loaded.
+Decimal fields are taken modulo 9, binary fields modulo 15, and a BCD form
+against a binary form of one value modulo 3. A residue is formed by
+``rdq_res`` as the sum of the 4-bit groups of its field, each group counting
+with its value 0 to 15, and a product of residues by ``rdq_res_mul``. A digit
+shift therefore leaves a residue modulo 9 unchanged, and a binary shift by
+*s* bits multiplies a residue modulo 15 by 2^(*s* mod 4). For every checked
+field the tables below give its width, the weight of its top bit or digit and
+the source of its wrap count, and the prediction takes off every wrap that
+the datapath drops. Each relation is exact for every fault-free operation, so
+no check fires without a fault.
+
+The residue trees read existing flops or flop-to-flop copies and end in
+registers of their own. No check adds a cycle or changes a result, flag or
+latency. The check outputs are listed below. ``rdq_top`` places the engine
+outputs in ``eng_chk_e6`` at their ``CHK`` mask bits and ties bits ``ADD``
+and ``STORE`` of that bus to 0, because those two reach ``rdq_iss`` on ports
+of their own.
+
+===============  ============  =====  =============================  ===========================
+Port             Unit          Width  Mask bits                      High in
+===============  ============  =====  =============================  ===========================
+``add_chk_e8``   ``rdq_add``   1      ``ADD`` (0)                    E8 of the failing operation
+``bmul_chk_e6``  ``rdq_bmul``  3      ``BMUL`` to ``BCVT`` (1 to 3)  E6 of the failing operation
+``dmul_chk_e6``  ``rdq_dmul``  2      ``DMUL``, ``DFMA`` (4, 5)      E6 of the failing operation
+``div_chk_e6``   ``rdq_div``   2      ``DDIV``, ``BDIV`` (6, 7)      E6 of the failing operation
+``rf_st_error``  ``rdq_rf``    1      ``STORE`` (8)                  section 10.2.4
+===============  ============  =====  =============================  ===========================
+
+An engine's E6 cycle is two cycles after its ``*_valid_e4`` cycle. Every
+check output is a flop and is low in every cycle other than the one given.
+
+10.1  Issue unit
+----------------
+
+10.1.1  Parity paths
+~~~~~~~~~~~~~~~~~~~~
+
+Each E1 operand flop is loaded with the parity of the source it was taken
+from: ``rf_rpar0`` to ``rf_rpar2``, the producing entry's ``par_q``, the E8
+parity or ``ldq_wb_par``. The E8 parity goes to the completion buffer, to the
+E8 forward into the E1 operand flops and to register write port 1. The flops
+that hold parity-protected data, and the cycles in which parity covers them,
+are listed below. Names are below ``rdq_top``, *i* is the completion buffer
+entry and *s* the pass-through stage.
+
+=================================================  =====  ========================================
+Flop                                               Bits   Covered
+=================================================  =====  ========================================
+``u_iss.u_is.iss_src0_e1`` to ``iss_src2_e1``      384    E1, for the words the operation reads
+``u_iss.u_is.iss_par0_e1`` to ``iss_par2_e1``      12     with the operand flops
+``u_iss.u_cb.gen_entry[i].data_q``                 2048   from the result write to commit
+``u_iss.u_cb.gen_entry[i].par_q``                  64     with ``data_q``
+``u_iss.u_ctl.gen_pass[s].data_q``                 896    E2 to E8, by the carried parity
+``u_iss.u_ctl.gen_pass[s].par_q``                  28     with ``data_q``
+``u_iss.u_iq.iq_head_q``, ``iq_second_q`` [1:0]    4      parity of host words 0 and 1
+``u_iss.u_is.iss_host_par_e1``                     2      parity of ``iss_host_e1``
+=================================================  =====  ========================================
+
+An entry's ``data_q`` is checked where it is read: in E1 of a consumer, in
+the register file for a store, and at commit for words 0 and 1 of a host
+result. A pass-through value is checked where it is next read in the same
+way. The host words of ``MVHL``, ``MVHH`` and ``WRCR`` are covered by the host
+parity from the issue queue write to commit. The host operands of every other
+operation are not register values and are not covered.
+
+10.1.2  Operand check in E1
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In E1 the parity of the words listed below is compared with the parity held
+beside each operand flop (``iss_words0_e1`` to ``iss_words2_e1`` hold the
+word masks). A failing source sets its bit of the ``PAR`` mask. The mask is
+registered in ``iss_psrc_q`` and written into the operation's entry in E2, by
+the entry index of the control line.
+
+========================================  ==================  ============
+Operation                                 Source              Words
+========================================  ==================  ============
+operand in D32                            its source          0
+operand in D64 or B64                     its source          0, 1
+operand in D128 or B128                   its source          0 to 3
+``CVTW``, ``CVTN`` and radix conversions  source 0            source format
+``ST``                                    source 0 (data)     store format
+``MVHL``                                  destination         2, 3
+``MVHH``                                  destination         0, 1
+``MVRL``                                  source 0            0, 1
+``MVRH``                                  source 0            2, 3
+host operands, ``LD``, ``RDCR``,          none                none
+``WRCR``, illegal operations
+========================================  ==================  ============
+
+The count of ``SCALEB``, the integers of ``CVTSF`` and ``CVTUF`` and the host
+half of the half moves come from ``issue_host`` and are not checked.
+
+10.1.3  Pass-through parity
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A pass-through result is formed in E1 from the source 0 flop and the host
+flop, and its parity is formed beside it from ``iss_par0_e1`` and
+``iss_host_par_e1`` as listed below. A cleared word gets parity 0. A sign
+operation changes one bit of the source, so the parity of the word that holds
+the sign is the source parity with the old and the new sign added. At E8 the
+carried parity replaces the parity formed from the data, so a flip of a
+pass-through flop between E2 and E8 reaches the completion buffer as a value
+with bad parity.
+
+========================================  ==============================================
+Operation                                 Parity of result words 3, 2, 1, 0
+========================================  ==============================================
+``MVHL``                                  source words 3 and 2, host words 1 and 0
+``MVHH``                                  host words 1 and 0, source words 1 and 0
+``MVRL``                                  0, 0, source words 1 and 0
+``MVRH``                                  0, 0, source words 3 and 2
+``WRCR``                                  0, 0, host words 1 and 0
+``NEG``, ``ABS``, ``CPSGN`` in D64        0, 0, source word 1 with the sign change, word 0
+``NEG``, ``ABS``, ``CPSGN`` otherwise     source word 3 with the sign change, words 2 to 0
+``ST`` in D32                             0, 0, 0, source word 0
+``ST`` in D64 or B64                      0, 0, source words 1 and 0
+``ST`` in D128 or B128                    source words 3 to 0
+``RDCR``                                  0, 0, 0, 0
+========================================  ==============================================
+
+In the word of a sign operation that holds the sign, the sign bit is not
+covered, because the new sign is taken from data in E1.
+
+10.1.4  Entry check and residue results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At the head, words 0 and 1 of a done entry whose result leaves in
+``retire_host`` are compared with ``par_q``, and a failure sets mask bit
+``ENTRY``. Each entry forms this term from its own flops, so the one-hot head
+select stays last on the commit path.
+
+``eng_chk_e6`` is taken for the operation in E6 when that stage is valid,
+masked to bits ``BMUL`` to ``BDIV``, and carried through ``ctl_chk_e7_q`` and
+``ctl_chk_e8_q``. In E8 ``add_chk_e8`` is added as bit ``ADD``, and the mask is
+written into the entry with the result.
+
+10.1.5  Precise errors
+~~~~~~~~~~~~~~~~~~~~~~
+
+An entry with a non-zero ``PAR`` or ``CHK`` mask, or a failing entry check,
+traps at the head as an illegal operation does. It writes no register, store,
+control register or sticky flag. Its report has ``retire_trap`` 1, flags 0,
+and cause ``PAR`` with the ``PAR`` mask in ``retire_host``, or else ``CHK``
+with the ``CHK`` mask. Both causes come ahead of every other cause and ignore
+the trap enables. An entry with a ``PAR`` mask traps as soon as it is at the
+head, without waiting for its result.
+
+A divide or square root marked for early commit commits early only once its
+entry's ``e1_q`` is set, two cycles after allocation. Entries without an E1
+check set ``e1_q`` at allocation. With a non-zero ``PAR`` mask the divide
+traps instead, and the divider is cancelled as at any trap. The early-commit
+decision of the divide engine arrives three cycles after IS, so the wait is
+never seen in a fault-free run.
+
+10.1.6  Deferred errors
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A deferred error is an early-committed divide whose ``CHK`` mask is non-zero
+at E8, or ``rf_st_error``. ``rf_st_error`` comes from flops, and the unit
+takes it without ``rf_st_accept``, which depends on ``mreq_ready`` in the same
+cycle and could not reach ``iss_flush`` in time. In the cycle the error is
+found nothing commits, and ``iss_flush`` clears the completion buffer with
+its head, the issue queue, the control line except an early-committed divide,
+the slot records, the divider of an uncommitted divide, and the uncommitted
+stores and loads in the register file.
+
+The waiting report is completed with ``retire_trap`` 1, cause ``CHK``, flags
+0 and the ``CHK`` mask. For a store, ``rf_st_error`` marks the oldest waiting
+store placeholder as that report and leaves it pending, and ``rf_st_accept``
+completes it in the same cycle or later, with mask ``STORE``. A failing
+divide still writes its register through port 1 unless a younger commit has
+written it, with every bit of ``rf_wpar1`` inverted, and it adds no sticky
+flag. Its mask holds ``DDIV`` or ``BDIV``, and also ``ADD`` when
+``add_chk_e8`` failed for the divide's result in the same E8 cycle. The trap
+is then outstanding until ``trap_ack``. A deferred error that arrives while a
+trap is outstanding flushes an empty unit and is released by the same
+acknowledge.
+
+10.1.7  Check state and uncovered flops
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The error state of each entry is held in ``u_iss.u_cb.gen_entry[i]`` as
+``par_mask_q`` (3 bits, ``S0`` to ``S2``), ``chk_mask_q`` (9 bits) and
+``e1_q`` (the E1 result has joined the entry). With the word masks,
+``iss_psrc_q`` and ``ctl_chk_e7_q`` and ``ctl_chk_e8_q``, this state counts
+241 flops and is not covered. The other flops of the unit that parity does
+not cover are listed below.
+
+====================================================  ======
+Flops                                                 Count
+====================================================  ======
+Report queue (64 reports, output register, pending,   5,472
+pointers, store report indices)
+Control register (enables, sticky flags, rounding)    13
+Tags (issue queue, completion buffer, divide)         152
+Addresses and host operands (issue queue host field,  256
+``iss_host_e1``, ``ctl_host_e2``), except the host
+half of a half move or ``WRCR``
+Control state (valid, done and decode bits,           913
+scoreboard, slot records, divide state)
+====================================================  ======
+
+10.2  Register file and memory port
+-----------------------------------
+
+``rdq_rf`` forms parity in one place only, the load response register, where
+a value enters the block from the L1. The memory port carries no parity. In a
+fault-free run the requests, their fields and their cycles are those of a
+unit without parity, the parity logic adds no cycle, and every select it adds
+starts from flops. The parity ports are listed in sections 11.9 and 11.13.
+
+10.2.1  Register array
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each of the 32 registers holds ``value_q`` (128 bits) and ``par_q`` (4 bits),
+and both reset to zero, which is a value with good parity. A write takes data
+and parity from the same port, and when both ports write one register in a
+cycle port 0 wins with its data and its parity. The read ports select
+``par_q`` with ``value_q`` through the same address, so a read gives exactly
+what was written, inverted parity included. A register written with inverted
+parity fails every read until it is written again. The operand check itself
+is made in E1 by ``rdq_iss``.
+
+10.2.2  Store queue and check before the offer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A store queue entry takes ``iss_st_data`` and ``iss_st_par`` at commit into
+``data_q`` and ``par_q``. The store at the send pointer is checked over the
+words of its size in every cycle in which it waits. A store that passes is
+offered, and the request register in ``u_mem`` takes the data into
+``mreq_wdata`` and its parity into ``mreq_wpar``. Words above the access size
+are 0 in the request register with parity 0, as the store queue masks them at
+the hand-over. The queue's own words above the size are not part of the store
+and are never checked.
+
+A store that fails is never taken into the request register. Once no older
+store is offered it is dropped: it leaves the queue, both pointers step past
+it, and ``rf_st_accept`` and ``rf_st_error`` are high in that cycle. While a
+failing store waits, no load is offered, because committed stores go ahead of
+loads. A failing store behind an offered one is dropped in the cycle after
+the offered one is accepted. Committed stores behind a dropped store stay in
+the queue and are sent in order.
+
+10.2.3  Load release after a drop
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A dropped store releases the loads that wait for it exactly as an accepted
+store does. Its entry gives the same leave pulse in the drop cycle, so each
+waiting load clears the entry from its wait mask at the end of that cycle and
+can be offered from the next. A load allocated in the drop cycle does not
+count the store as an overlap. The released load reads the L1, which never
+received the dropped store's bytes. When ``rdq_iss`` traps in the drop cycle,
+a load that has not been offered is discarded by the same flush.
+
+10.2.4  Two copies while offered
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An offered request cannot be withdrawn, and the L1 can hold it for any number
+of cycles. While a store is offered, ``mreq_wdata`` is driven word by word
+from one of two copies, chosen again in every cycle as listed below.
+
+=========================================  ===========================================
+Parity of the word                         Word driven from
+=========================================  ===========================================
+request register copy good                 request register (``mreq_wdata``)
+request register bad, store queue good     store queue entry at the head pointer,
+                                           masked to the size
+both bad                                   request register
+=========================================  ===========================================
+
+A single fault in either copy therefore leaves the offered request unchanged
+in every cycle, and a fault in a word above the size is replaced by the store
+queue copy's constant 0. When both copies of a word fail, the store is still
+offered, and its data reaches the L1 when the L1 accepts it. ``rf_st_error``
+is high in the first cycle in which any word of the offered store fails in
+both copies, whether or not the L1 accepts the store in that cycle, and stays
+low for the rest of that offer. The flag ``mreq_lost_seen_q`` records that the
+error was given. It is set by the error unless the store is accepted in the
+same cycle, and cleared when the store is accepted or when no store is
+offered. ``rdq_iss`` marks the store's report as the error report in the
+error cycle, and the acceptance completes it.
+
+``rf_st_error`` is therefore high in the drop cycle, with ``rf_st_accept``, or
+in the first cycle in which an offered store has a word lost in both copies,
+with or without ``rf_st_accept``. It is formed from flops alone, because
+``rdq_iss`` turns it into ``iss_flush`` in the same cycle and ``mreq_ready``
+arrives too late for that path. The copy select is formed from flops and is
+idle while a load or nothing is offered. It sits on the output path of
+``mreq_wdata`` within the block port budget of ``syn/rdq_unit.sdc``.
+
+10.2.5  Load response
+~~~~~~~~~~~~~~~~~~~~~
+
+The response register takes ``mrsp_data`` with the bytes above the access
+size cleared and ``ldq_wb_par`` with it. Each parity bit inside the access
+size is formed from its response word, and the bits above the size are 0.
+``mrsp_error`` does not change the parity, because an error load traps and
+writes no register.
+
+10.2.6  Covered and uncovered flops
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The flops that hold parity-protected data are listed below, with *i* the
+register and *e* the store queue entry.
+
+==========================================  =====  ====================================
+Flop                                        Bits   Holds data
+==========================================  =====  ====================================
+``u_rf.gen_reg[i].value_q``                 4096   from its write to the next write of
+                                                   the register
+``u_rf.gen_reg[i].par_q``                   128    with ``value_q``
+``u_rf.u_mem.u_sq.gen_entry[e].data_q``     1024   from the cycle after commit until
+                                                   the store leaves
+``u_rf.u_mem.u_sq.gen_entry[e].par_q``      32     with ``data_q``
+``u_rf.u_mem.mreq_wdata``                   128    from the first cycle of the offer to
+                                                   the cycle of acceptance
+``u_rf.u_mem.mreq_wpar``                    4      with ``mreq_wdata``
+``u_rf.u_mem.u_lq.ldq_wb_data``             128    the cycle after the response, while
+                                                   ``ldq_wb_valid`` is high
+``u_rf.u_mem.u_lq.ldq_wb_par``              4      with ``ldq_wb_data``
+==========================================  =====  ====================================
+
+A fault in a register shows at the read ports and is found by the operand
+check of ``rdq_iss``. A fault in a queue entry before the offer drops the
+store with ``rf_st_error``. A single fault in one copy while the store is
+offered does not reach the L1, and a fault in both copies of one word is
+reported in the cycle the second copy fails. A fault in the load response
+register reaches the completion buffer with the parity formed before it and
+is found where the value is next checked. A fault in ``mreq_wdata`` or
+``ldq_wb_data`` outside the cycles above changes no result, because those
+flops are loaded again before their next use, and a fault in a queue entry's
+words above the store's size changes nothing.
+
+The flops below carry no parity, and a fault in them is not detected by this
+unit.
+
+=========================  =====  ============================================
+Group                      Bits   Flops
+=========================  =====  ============================================
+store queue pointers       16     ``sq_head_q``, ``sq_send_q``,
+                                  ``sq_commit_q``, ``sq_tail_q``
+store queue entry state    16     ``valid_q``, ``done_q``
+store queue addresses      528    ``addr_q``, ``size_q``
+load queue entry state     96     ``busy_q``, ``sent_q``, ``due_q``,
+                                  ``disc_q``, ``wait_q``
+load queue addresses       560    ``index_q``, ``addr_q``, ``size_q``
+load queue turn            3      ``lq_turn_q``
+load response control      6      ``ldq_wb_valid``, ``ldq_wb_index``,
+                                  ``ldq_wb_error``
+request register control   71     ``mreq_valid``, ``mreq_write``,
+                                  ``mreq_size``, ``mreq_tag``, ``mreq_addr``
+lost word flag             1      ``mreq_lost_seen_q``
+=========================  =====  ============================================
+
+A fault that sets ``mreq_lost_seen_q`` while a store is offered hides a later
+loss of both copies of a word for the rest of that offer. Alone it changes
+nothing, because the flag is cleared when the store is accepted or no store is
+offered. A fault in ``sq_head_q`` while a store is offered points the second
+copy at another entry. The request register copy still drives every word
+while its parity is good, but a later fault in the request register can then
+be replaced by the wrong entry's data.
+
+10.2.7  Checker
+~~~~~~~~~~~~~~~
+
+``rtl/checkers/rdq_rf_chk.sv`` is bound to ``rdq_rf``. Its parity assertions
+are listed below. Those marked as left out are not compiled when
+``RDQ_FAULT_RUN`` is defined, because an injected fault fires them.
+
+=======================  ========================================  ===========
+Assertion                Property                                  Fault runs
+=======================  ========================================  ===========
+``a_st_accept``          ``rf_st_accept`` when the L1 accepts a    kept
+                         store or the oldest committed store is
+                         dropped (committed, none offered, its
+                         entry failing over its size)
+``a_st_offer_checked``   a store first offered passed the check    kept
+                         of its entry in the cycle before
+``a_st_wdata_source``    every word of an offered store equals a   kept
+                         copy with good parity, unless both fail
+``a_st_error_store``     ``rf_st_error`` only at a drop or while   kept
+                         a store is offered, and once for an
+                         offered store
+``a_st_error``           ``rf_st_error`` exactly at a drop or in   kept
+                         the first cycle of an offer in which
+                         both copies of a word fail
+``a_rf_read``            each read port gives the value and        kept
+                         parity held in the register it names
+``a_st_commit_par``      committed parity matches the data         left out
+``a_st_no_error``        ``rf_st_error`` is never high             left out
+``a_st_copies``          both copies of an offered store equal     left out
+                         the committed data and parity
+``a_ld_wb_par``          ``ldq_wb_par`` is the parity of the       left out
+                         cleared response
+``a_rf_contents``        every register equals a model of the      left out
+                         writes, port 0 winning, reset to zero
+=======================  ========================================  ===========
+
+``a_mreq_hold`` leaves the write data out of its comparison while both copies
+of a word fail, and ``a_st_order`` leaves it out at the acceptance of a store
+that had a word fail in both copies during its offer. Both keep every other
+field. Parity cannot see an even number of flipped bits in one word, so the
+kept assertions assume one flipped bit per word.
+
+10.3  Compound adder
+--------------------
+
+10.3.1  Relations
+~~~~~~~~~~~~~~~~~
+
+The check ``rdq_add_res`` (instance ``u_add.u_res``) predicts the residue of
+the sum from the two E4 operands as the adder adds them, compares it with the
+residues of the three registered candidates H0, H1 and HC at E6, and reports
+a mismatch on ``add_chk_e8``. A decimal operation is checked modulo 9 and a
+binary one modulo 15. ``rdq_add_e4`` hands the radix and both operands to the
+check on ``add_dec_e4``, ``add_xi_e4`` and ``add_ys_e4``.
+
+X is the first operand after the injection constant is ORed in
+(``add_xi_e4``), taken from ``mul_carry_e4`` for an engine result and from
+``aln_x_e4`` otherwise. Y is the second operand as the adder adds it
+(``add_ys_e4``), taken from ``mul_sum_e4`` or ``aln_y_e4``. Each of its digits
+is inverted (15 - y) for an effective subtraction, increased by 6 for a
+decimal addition and left unchanged for a binary addition. R(v) is the sum of
+the 4-bit groups of v modulo m, with m = 9 for decimal and 15 for binary. The
+precorrection leaves the decimal residue unchanged, because 36 x 6 = 216 is 0
+modulo 9, and the inversion negates the residue in both radixes, because
+36 x 15 is 0 modulo 9 and modulo 15.
+
+With C0 the carry out of H0 (``add_cout_e6``) and C1 the carry out of H1
+(``add_cout1_e6``), the check requires in both radixes:
+
+.. code-block:: text
+
+   R(H0) + C0          = R(X) + R(Y)          (mod m)
+   R(H1) + C1          = R(X) + R(Y) + 1      (mod m)
+   R(HC) + R(X) + R(Y) = C0                   (mod m)
+
+In binary, H0 + 2^144 C0 = X + Y with 2^144 = 1 modulo 15, and HC is
+2^144 - 1 - H0 with 2^144 - 1 = 0 modulo 15. In decimal, a digit that did not
+carry keeps its +6 in the binary sum, and the E5 correction adds 10 modulo 16,
+which takes the 6 off again. With N the number of carries between digits,
+cin the carry-in (0 for H0, 1 for H1) and C the carry out, the nibbles of the
+binary sum S add up to
+
+.. code-block:: text
+
+   sum(S) = sum(X) + sum(Y) + cin - 15 N - 16 C
+
+and the correction takes 6 off each of the 36 - N - C digits that did not
+carry. Modulo 9 the terms in N cancel and 216 is 0, which leaves the first two
+equations. HC holds 9 - h in every digit h of H0, so R(HC) = -R(H0) modulo 9.
+The residue is thus that of the final BCD digits of each candidate. The
+decimal relations need X digits of 0 to 9 and precorrected Y digits of 6 to
+15, which BCD operands and an injection into zero digits of X give.
+
+The fields are listed below. Each is unsigned, and guard, round and injection
+positions below the round position are summed with the rest. A carry out of
+a field weighs 2^144 or 10^36, which is 1 in both checks.
+
+=========  ===================  ==============  ================================
+Field      Width                Top weight      Wrap count
+=========  ===================  ==============  ================================
+X, Y       144 bits, 36 digits  2^143, 10^35    none (inputs)
+H0         144 bits, 36 digits  2^143, 10^35    ``add_cout_e6``
+H1         144 bits, 36 digits  2^143, 10^35    ``add_cout1_e6``
+HC         144 bits, 36 digits  2^143, 10^35    none, taken against
+                                                ``add_cout_e6``
+=========  ===================  ==============  ================================
+
+The end-around carry of an effective subtraction is C0 or C1 of X + (not Y).
+Both candidates are checked whichever the rounder takes, so ``add_cin_e6`` is
+not part of the check.
+
+10.3.2  Carry nodes
+~~~~~~~~~~~~~~~~~~~
+
+A carry that enters an all-ones nibble and leaves no carry behind changes the
+sum by 15 times the nibble's weight, which is 0 modulo 15, so the registered
+nodes of the split carry tree cannot be judged by residue alone. The check
+computes levels 1 and 2 of the tree again from ``add_grp_gen_e4`` and
+``add_grp_prop_e4`` and registers them in ``u_res.res_node_gen_e5`` and
+``u_res.res_node_prop_e5``. In E5 the copy passes through levels 3 to 6 of its
+own, and its group carries for carry-in 0 and 1 must equal the adder's,
+``{add_cout0_e5, add_carry0_e5[35:1]}`` and
+``{add_cout1_e5, add_carry1_e5[35:1]}``. The copy's levels 1 and 2 and its
+registers carry the synthesis attribute ``dont_touch`` and the group signals
+they start from carry ``keep``, so synthesis builds the copy with gates and
+registers of its own and does not merge it with the adder's nodes. A flipped
+node that changes no group carry leaves the sums unchanged and is not
+reported.
+
+In binary, a flipped node that is the only source of a carry into an
+all-ones nibble turns the nibble into 0 without a carry out, and only the node
+compare fires. In decimal the same fault on a digit pair that sums to nine
+leaves the digit at 10 (hex A), because the digit's correction follows the
+carry out that the tree computed, so the residue sees it as well.
+
+The radix flop ``u_add.u_e4.add_dec_e5`` is compared with the check's own copy
+in the same stage. A wrong radix shifts the sum by 6 per digit that did not
+carry, which is 0 modulo 9 for every third such digit.
+
+10.3.3  Stages
+~~~~~~~~~~~~~~
+
+The check runs beside the adder in the stages listed below. Registers are in
+``u_add.u_res``.
+
+=====  ==================================================  ====================================
+Stage  Work                                                Registers
+=====  ==================================================  ====================================
+E4     ``rdq_res`` of each digit pair {Y digit, X digit},  ``res_pair_e5`` (144),
+       36 trees of one level, node copy levels 1 and 2     ``res_node_gen_e5`` (36),
+                                                           ``res_node_prop_e5`` (36),
+                                                           ``res_dec_e5``, ``res_valid_e5``
+E5     ``rdq_res`` of the 36 pair residues gives           ``res_pred_e6`` (4),
+       R(X) + R(Y), node compare through levels 3 to 6,    ``res_node_bad_e6``,
+       radix compare                                       ``res_dec_e6``, ``res_valid_e6``
+E6     ``rdq_res`` of {C0, H0}, {C1, H1}, {R(X) + R(Y),    ``res_sum0_e7``, ``res_sum1_e7``,
+       HC} and of the prediction plus one                  ``res_comp_e7``, ``res_pred_e7``,
+                                                           ``res_pred1_e7`` (4 each),
+                                                           ``res_cout_e7``,
+                                                           ``res_node_bad_e7``, ``res_valid_e7``
+E7     compare of the canonical residues                   ``add_chk_e8``
+=====  ==================================================  ====================================
+
+Only the first tree level sits behind the injection logic in E4, so the long
+E4 path of the adder gains at most one residue adder. The trees over H0, H1
+and HC read the adder's E6 output flops.
+
+10.3.4  Judged operations
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An operation is judged when an engine hands its result to E4
+(``mul_valid_e4``), or when ``iss_valid_e4`` is high and the opcode is one of
+``ADD``, ``SUB``, ``CMPQ``, ``CMPS``, ``MIN``, ``MAX``, ``QUANT``, ``SAMEQ``,
+``RINT``, ``RINTX``, ``SCALEB``, ``LOGB``, ``CVTW``, ``CVTN``, ``CVTSF``,
+``CVTUF``, ``CVTFS``, ``CVTFU`` and the radix conversions. An operation whose
+result takes the special path (``aln_spec_e4``, or ``mul_spec_e4`` for an
+engine result) is not judged. The valid bit is piped with reset through E5 to
+E7, so empty slots stay quiet.
+
+Sign operations, ``CLASS``, moves, memory and control operations are not
+judged, because they may hand raw register bits to the adder, which are not
+BCD digits in a decimal format. The special path covers NaN and infinity
+operands, ``MIN`` and ``MAX``, host results and single-operand results. Its
+operations do not use the sum, so their operands need not meet the adder's
+contract. ``MIN`` and ``MAX``, for example, have the injection ORed into
+non-zero digits of X, which leaves digits above 9.
+
+10.3.5  Covered and uncovered flops
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The covered flops of ``rdq_add`` are listed below. Each holds an operation's
+data for one cycle, in the stage named by its suffix.
+
+=============================================  =====  =====  ========================
+Flop                                           Bits   Held   Covered by
+=============================================  =====  =====  ========================
+``u_add.u_e4.add_prop_e5``                     144    E5     residue
+``u_add.u_e4.add_gen_e5``                      108    E5     residue
+``u_add.u_e4.add_dec_e5``                      1      E5     compare with the copy
+``u_add.u_pfx.pfx_gen_reg``                    36     E5     node compare, residue
+``u_add.u_pfx.pfx_prop_reg``                   36     E5     node compare, residue
+``u_add.u_e5.add_h0_e6``                       144    E6     residue
+``u_add.u_e5.add_h1_e6``                       144    E6     residue
+``u_add.u_e5.add_hc_e6``                       144    E6     residue
+``u_add.u_e5.add_cout_e6``, ``add_cout1_e6``   2      E6     residue
+=============================================  =====  =====  ========================
+
+The flops below are not covered. They hold control state, exponents,
+positions and the special bundle.
+
+==========================================================================  =====
+Flops                                                                       Bits
+==========================================================================  =====
+``u_add.u_e4.add_lza_e5``                                                   144
+``u_add.u_e4``: ``add_cin_e5``, ``add_mode_e5``, ``add_cextra_e5``,         17
+``add_sub_e5``, ``add_near_e5``, ``add_rpos_e5``, ``add_lmin_e5``,
+``add_sticky_e5``, ``add_sign_e5``
+``u_add.u_e4``: ``add_exp_e5``, ``add_pref_e5``                             32
+``u_add.u_e4``: ``add_spec_e5`` and the other ``add_spec_*_e5``             146
+``u_add.u_e5``: ``add_cin_e6``, ``add_mode_e6``, ``add_cextra_e6``,         34
+``add_sub_e6``, ``add_near_e6``, ``add_rpos_e6``, ``add_lmin_e6``,
+``add_nsh_e6``, ``add_ncnt_e6``, ``add_nlim_e6``, ``add_sticky_e6``,
+``add_sign_e6``
+``u_add.u_e5``: ``add_exp_e6``, ``add_pref_e6``                             32
+``u_add.u_e5``: ``add_spec_e6`` and the other ``add_spec_*_e6``             146
+==========================================================================  =====
+
+A fault in a flop of the check itself either fires the check or leaves one
+operation unjudged. A residue misses a fault that changes a field by a
+multiple of m. A flipped bit of ``add_prop_e5`` or ``add_gen_e5`` changes one
+digit of H0 and H1 through the carry chain inside the digit, and a change of
+9 (decimal) or 15 (binary) is not seen.
+
+10.4  Binary multiplier
+-----------------------
+
+``rdq_bmul`` checks its product (``BMUL``), its FMA fold (``BFMA``) and its BCD
+and binary converters (``BCVT``). Each check compares the residue of a result
+with a residue predicted from the operation's inputs, captured when those were
+loaded. Binary fields are taken modulo 15 and BCD against binary modulo 3.
+A decimal integer conversion runs the array on operands it does not read and
+takes nothing from it, so ``BMUL`` does not judge it. Every other operation of
+the unit is judged whatever its operand classes, including the specials that
+take the special bundle, because each relation below holds for any register
+contents. ``iss_flush`` clears every stage of every check.
+
+10.4.1  Product check
+~~~~~~~~~~~~~~~~~~~~~
+
+Every array row enters as {1, ~neg, ±m} with its negate unit apart, and the
+row constants together with the 2^114 that the accumulator starts with add up
+to exactly 2^132. Every compressor input is therefore non-negative, the
+partial product P of any iteration satisfies \|P\| < 2^130, and the 133-bit
+sum 2^132 + P never reaches 2^133, so no compressor drops a carry and the
+accumulator never wraps. After the last iteration its pair plus the pending
+low carry equals 2^114 plus the high product. The fields that the check reads
+after the last iteration are listed below, in product bit weights.
+
+===========================  =====  ========================  ================
+Field                        Width  Weight of bit 0, top bit  Wrap
+===========================  =====  ========================  ================
+``bmul_acc_sum``             115    2^126, 2^240 (unsigned)   none
+``bmul_acc_carry``           115    2^126, 2^240 (unsigned)   none
+``bmul_low_carry``           1      2^126                     none
+``bmul_low``                 108    2^18, 2^125               none
+``u_res.res_low_first``      18     2^0, 2^17                 none
+constant                     none   -2^240                    none
+===========================  =====  ========================  ================
+
+With 2^126 = 4 and 2^240 = 1 modulo 15, the check is
+
+.. code-block:: text
+
+   4 (r(sum) + r(carry) + cin) - 1 + r(low) = r(a) r(b)    (mod 15)
+
+where r(a) and r(b) are the residues of the two normalized significands,
+taken from ``unp0_nsig_e2`` and ``unp1_nsig_e2`` in E2. The product of two
+113-bit values is below 2^226, so the resolved product equals a x b exactly
+and the truncation of the resolve adder drops only the constant. The low
+part's bits 17 to 0 leave ``bmul_low`` at the last iteration, so ``u_res``
+copies them flop to flop in that cycle.
+
+A flip in one factor changes the product by a multiple of the other factor,
+which the product check cannot see when the other factor is 0 modulo 15 (a
+binary128 significand of 1.875 is). The held factors are therefore checked
+against their captured residues after their last use. ``bmul_mcand`` is read
+in the cycle after the last iteration and compared with r(a). The multiplier
+is a shift register, so the check sums what the recoder reads. In each of
+iterations 1 to 6 the recoder's 19 bits (``bmul_mplier[17:0]``,
+``bmul_mprev``) are copied to ``u_res.res_copy``, and the next cycle adds the
+residue of the signed chunk (top bit weight -2^17) plus the borrow bit,
+weighted 4^(i-1), into ``u_res.res_read``. The sum must equal the residue of
+bits 112 to 18 of the multiplier plus bit 17, captured in E2. Iteration 0
+reads the multiplier straight from ``unp1_nsig_e2``, so no flop of the unit is
+involved.
+
+10.4.2  Radix conversions
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A conversion multiplies M (the binary source significand, binary64 moved to
+the top) or N (the normalized coefficient) by S = F x 5^b, which the serial
+multiplier ``u_xsm`` forms 18 bits a cycle from the table entries F (256 bits)
+and P (147 bits) and feeds to the recoder in 23 iterations. Both multipliers
+use the row constants of section 10.4.1 and never wrap. S is below 2^403 and
+the product T = M x S below 2^516, so the 102-bit resolve of the last
+iteration drops only the accumulator constant. The product is held in the
+three parts listed below.
+
+==============================  =====  ===============  ======================
+Field                           Width  Weight of bit 0  Source
+==============================  =====  ===============  ======================
+``u_xcv.u_prod.prod_high``      102    2^414 (= 4)      resolve, last iteration
+``u_xcv.u_prod.prod_low``       152    2^262 (= 4)      last 8.4 chunks
+dropped chunks                  262    2^0              ``prod_low[17:0]``
+                                                        leaving in iterations
+                                                        8 to 22
+==============================  =====  ===============  ======================
+
+Iteration 8 drops product bits 9 to 0 above eight bits of an earlier
+operation, which are masked. A chunk dropped in iteration i has weight
+2^(18i - 152), which is 4^i modulo 15. The check is
+
+.. code-block:: text
+
+   4 r(prod_high) + 4 r(prod_low) + r(dropped) = r(M) r(F) r(P)    (mod 15)
+
+with r(F) and r(P) taken from the table outputs in the table cycle and r(M)
+from the multiplicand as it is loaded. The held operands are checked as
+listed below.
+
+* ``bmul_mcand`` against r(M), and ``u_xsm.xsm_mcand`` against r(P), in the
+  cycle after the last iteration.
+* F as the serial multiplier's steps read it (``xsm_mplier[17:0]``,
+  ``xsm_mprev``, weight 4^k) against r(F).
+* S as the recoder reads it (``xsm_chunk``, ``xsm_prev``, weight 4^i) against
+  r(F) r(P), which catches a flip of S when r(M) is 0.
+
+10.4.3  FMA fold check
+~~~~~~~~~~~~~~~~~~~~~~
+
+The fold adds the product field P and the aligned addend field C, both 342
+bits (the 341-bit field of 3p + 2 bits above one sticky bit), unsigned, with
+the top bit at weight 2^341 of the field. F1 forms the low 171 bits with both
+carry-ins, F2 the high 172 bits and the magnitude, and F3 holds the magnitude.
+An addition is exact, because P + C stays below 2^342. A subtraction is
+computed modulo 2^343 as P + ~C + 1, and its top bit is the sign detection.
+The magnitude is P - C when that bit is 0 and the ones' complement of the
+carry-in-0 sum, C - P, when it is 1, so the wrap of the 343-bit sum is resolved
+before the magnitude is stored. The check is
+
+.. code-block:: text
+
+   r(mag) = r(P) + r(C)     (addition)
+   r(mag) = r(P) - r(C)     (subtraction, sign 0)
+   r(mag) = r(C) - r(P)     (subtraction, sign 1)          (mod 15)
+
+with the sign copied from ``fma_f2_neg`` in F2. r(P) is predicted from the
+product check: twice r(a) r(b), because the product enters the field one bit
+up, 2 for the stand-in unit under a dominant addend, and 0 for a zero product.
+This covers the placement and the F1 product flops. r(C) is read from the F1
+addend flops, because the aligner is not covered.
+
+The low half's carry-outs are the registered nodes of the split adder. Each is
+registered a second time in ``u_fma.u_fres`` (``fres_carry0_copy``,
+``fres_carry1_copy``), and the copies are compared with ``fma_f2_carry0`` and
+``fma_f2_carry1`` in F2. A mismatch joins the fold's result.
+
+10.4.4  Converter checks
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each converter's BCD and binary forms of one value must agree modulo 3. The
+pairs are listed below, with cycles counted from E2.
+
+====================  ==========================================  ========================================
+Conversion            Source, captured                            Result, checked
+====================  ==========================================  ========================================
+``CVTSF``, ``CVTUF``  magnitude of ``iss_host_e2`` (64 bits,      ``u_cvt.cvt_bcd`` (20 digits), cycle 7
+                      2^64 - host when negative), E2
+``CVTFS``, ``CVTFU``  integer digits of the shifted coefficient   ``u_cvt.cvt_acc`` (67 bits), cycle 7
+                      (20 digits), E2
+decimal to binary     coefficient (34 digits), E2                 ``u_xcv.u_xd2b.xd2b_value`` (113 bits),
+                                                                  normalize cycle 9
+binary to decimal     ``u_xcv.u_prod.prod_y`` (118 bits),         ``u_xcv.u_dec.u_xb2d.xb2d_bcd``
+                      converter start, cycle 27                   (36 digits), strip cycle 38
+====================  ==========================================  ========================================
+
+The converters are exact for any digit values, and 2^64 is 1 modulo 3, so no
+fault-free conversion fails.
+
+10.4.5  Check cycles
+~~~~~~~~~~~~~~~~~~~~
+
+The cycles of each stage of each check are listed below, counted from the
+operation's E2 cycle. A conversion's results wait in ``xres_bad`` and
+``xcres_bad`` until two cycles after its hand-over strobe.
+
+==============================  ==========  =======  ========  ===============
+Operation and check             Residues    Compare  E4 valid  ``bmul_chk_e6``
+==============================  ==========  =======  ========  ===============
+``MUL``, ``BMUL``               7           8        7         9
+``FMA``, ``BMUL``               7           8        10        12
+``FMA``, ``BFMA``               7 and 9     10       10        12
+integer conversion, ``BCVT``    7           8        7         9
+to binary, ``BMUL``             34          35       36        38
+to binary, ``BCVT``             9           10       36        38
+to decimal, ``BMUL``            26          27       40        42
+to decimal, ``BCVT``            38          39       40        42
+==============================  ==========  =======  ========  ===============
+
+10.4.6  Covered and uncovered flops
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The flops whose single-bit flips the checks detect are listed below, with the
+cycles, counted from E2, in which they hold an operation's data. The cycles
+are those of a multiply or FMA (iterations 0 to 6) and of a binary to decimal
+(BD) or decimal to binary (DB) conversion.
+
+==========================================  =====  =====  ===================
+Flop                                        Bits   Check  Cycles held
+==========================================  =====  =====  ===================
+``u_bmul.bmul_acc_sum``                     115    BMUL   1 to 7, BD 3 to 25,
+                                                          DB 11 to 33
+``u_bmul.bmul_acc_carry``                   115    BMUL   as above
+``u_bmul.bmul_low_carry``                   1      BMUL   as above
+``u_bmul.bmul_low``                         108    BMUL   1 to 7
+``u_bmul.bmul_mcand``                       113    BMUL   1 to 7, BD 1 to 26,
+                                                          DB 11 to 34
+``u_bmul.bmul_mplier`` (bits 107 to 0)      108    BMUL   1 to 6
+``u_bmul.bmul_mprev``                       1      BMUL   1 to 6
+``u_bmul.u_xcv.u_xsm.xsm_mplier``           256    BMUL   BD 2 to 24, DB 2 to 32
+``u_bmul.u_xcv.u_xsm.xsm_mprev``            1      BMUL   as above
+``u_bmul.u_xcv.u_xsm.xsm_mcand``            147    BMUL   BD 2 to 26, DB 2 to 34
+``u_bmul.u_xcv.u_xsm.xsm_acc_sum``          149    BMUL   BD 2 to 24, DB 2 to 32
+``u_bmul.u_xcv.u_xsm.xsm_acc_carry``        149    BMUL   as above
+``u_bmul.u_xcv.u_xsm.xsm_low_carry``        1      BMUL   as above
+``u_bmul.u_xcv.u_xsm.xsm_chunk``            18     BMUL   BD 3 to 25, DB 11 to 33
+``u_bmul.u_xcv.u_xsm.xsm_prev``             1      BMUL   as above
+``u_bmul.u_xcv.u_prod.prod_low``            152    BMUL   BD 4 to 26, DB 12 to 34
+``u_bmul.u_xcv.u_prod.prod_high``           102    BMUL   BD 26, DB 34
+``u_bmul.u_fma.fma_f1_pfield``              342    BFMA   7
+``u_bmul.u_fma.fma_f2_low0``, ``low1``      342    BFMA   8, the one the sum
+                                                          selects
+``u_bmul.u_fma.fma_f2_carry0``, ``carry1``  2      BFMA   8
+``u_bmul.u_fma.fma_f2_high_p``, ``high_c``  344    BFMA   8
+``u_bmul.u_fma.fma_f3_mag``                 342    BFMA   9
+``u_bmul.u_cvt.cvt_bcd``                    80     BCVT   1 to 7
+``u_bmul.u_cvt.cvt_mag``                    55     BCVT   1 to 5
+``u_bmul.u_cvt.cvt_acc``                    67     BCVT   1 to 7
+``u_bmul.u_xcv.u_xd2b.xd2b_value``          113    BCVT   DB 1 to 9
+``u_bmul.u_xcv.u_xd2b.xd2b_digits``         128    BCVT   DB 1 to 8
+``u_bmul.u_xcv.u_dec.u_xb2d.xb2d_bcd``      144    BCVT   BD 28 to 38
+``u_bmul.u_xcv.u_dec.u_xb2d.xb2d_rest``     110    BCVT   BD 28 to 37
+==========================================  =====  =====  ===================
+
+These are 3,606 flops. A flip in one of the checks' own 275 flops can raise a
+bit, but as a single fault it cannot hide a datapath error. The 2,259 flops
+that are not covered are listed below.
+
+==========================================  =====  ===========================
+Flop                                        Bits   Reason
+==========================================  =====  ===========================
+``u_bmul.u_fma.fma_f2_mark``                343    leading-digit indicator
+``u_bmul.u_fma.fma_f1_cfield``              342    aligner output, read by the
+                                                   fold and the check in the
+                                                   same cycle
+``u_bmul.u_xcv.u_prod.prod_mask``           230    run test mask
+``u_bmul.bmul_sum_e4``, ``bmul_carry_e4``   288    hand-over window
+``u_bmul.u_xcv.u_prod.prod_win``            144    window selection
+``u_bmul.bmul_spec_pay_e4``                 136    special payload, constant
+``u_bmul.u_xcv.u_prod.prod_y``              118    window selection, read by
+                                                   the converter and the check
+                                                   in the same cycle
+``u_bmul.u_fma.fma_hold_csig``              113    aligner input
+``u_bmul.u_xcv.u_xd2b.xd2b_sig``            113    normalizer output, read by
+                                                   the multiplicand load and
+                                                   the check in the same cycle
+``u_bmul.bmul_mplier`` (bits 125 to 108)    18     zero fill, never read
+exponents, shifts and clamps                222    not residue values
+control, flags and strobes                  192    not residue values
+==========================================  =====  ===========================
+
+10.4.7  Fault response and limits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bits that a single flip of a covered flop raises at the operation's E6
+cycle are listed below. No other cycle shows a bit.
+
+=================================  =============================================
+Flip                               Bits raised
+=================================  =============================================
+multiply, product flops            ``BMUL``
+FMA, product flops                 ``BMUL`` and ``BFMA`` up to the last
+                                   iteration, ``BMUL`` alone after it or when
+                                   the flip is in a factor whose partner is 0
+                                   modulo 15
+FMA, fold flops                    ``BFMA``
+conversion, product flops          ``BMUL``
+conversion, converter flops        ``BCVT``
+integer conversion, array flops    none
+flushed operation, any flop        none
+=================================  =============================================
+
+The checks have the limits below.
+
+* A flip of ``fma_f1_cfield``, ``prod_y`` or ``xd2b_sig`` in the one cycle in
+  which the datapath and the check read it together is not detected.
+* A fold flop that the selected sum does not read (``fma_f2_low1`` of an
+  addition, for example) is not checked, and its flip changes no result.
+* A flip of ``xsm_mcand`` is not seen by the S comparison when r(F) is 0, and
+  is then found only by the held P comparison after the last iteration.
+
+10.5  Decimal multiplier
+------------------------
+
+``rdq_dmul`` checks its product (``DMUL``) and its FMA fold (``DFMA``) modulo 9
+in the cycles that the operation already spends in the unit and in E4 and E5.
+The checks are in ``rdq_dmul_res`` (instance ``u_res``). Four residue trees of
+35 digits (the lanes) are shared in time, and a fifth tree sums the saved
+carries of the accumulator. Each check is exact, whatever the operand classes,
+rounding attribute, coefficient lengths or declet forms.
+
+10.5.1  Checked fields
+~~~~~~~~~~~~~~~~~~~~~~
+
+The fields that the checks sum are listed below. P is 34 for decimal128 and
+16 for decimal64.
+
+==========================  ======  ================  ==========================
+Field                       Digits  Top digit weight  Wrap count
+==========================  ======  ================  ==========================
+``dmul_acc_sum``            34      10^(P+33)         none
+``dmul_acc_carry``          34      10^(P+33)         none, one bit a digit
+``dmul_low``                34      10^(P-1)          none, only zeros leave it
+``dmul_x1`` to ``dmul_x9``  35      10^34             none, 9 x (10^34 - 1)
+                                                      fits 35 digits
+``fma_ystar``               104     10^103            none, digit form Y + 6
+                                                      or 15 - Y
+``fold_mag``                104     10^103            ``fold_cout1``, the carry
+                                                      out of sum + 1
+==========================  ======  ================  ==========================
+
+The accumulator never wraps. Its top position adds only a digit of the
+selected multiple (at most 8, because 9 times a 34-digit coefficient stays
+below 9 x 10^34) to a zero held digit and no saved carry, so its carry out is
+always zero, as is that of the first digit's two multiples. The low digits
+shift right and drop only the zero digits below the first retired digit. The
+fold sum of an addition stays below 10^104, because the product field is
+below 10^69 and the addend's leading digit lies at field digit 103 or lower.
+In a difference the adder adds the nines' complement of Y, whose field loses
+10^104 (1 modulo 9) exactly when sum + 1 carries out, and that carry is the
+adder's own sign detection, ``fold_cout1``.
+
+10.5.2  Relations
+~~~~~~~~~~~~~~~~~
+
+The residues a of the multiplicand and b of the multiplier are taken from the
+inputs of the operand registers in the load cycle (E2 for a multiply, the
+normalize cycle for an FMA), through lanes 0 and 1. After the last iteration
+the relations below must hold, every product modulo 9 being formed by
+``rdq_res_mul``.
+
+* res(``dmul_acc_sum``) + res(``dmul_acc_carry``) + res(``dmul_low``) = a b
+* res(``dmul_xk``) = k a for k = 1 to 9, so res(``dmul_x9``) = 0
+* the residue of the multiplier digits used, starting with the digit taken in
+  the load cycle and adding ``dmul_mplr[3:0]`` in each iteration, is b, and
+  ``dmul_mplr`` is zero
+
+The multiples and the multiplier digits are checked after their last use
+because the product residue cannot see them when the other factor's residue is
+0. A multiplier of nine ones above a zero digit 0 uses ``dmul_x1`` nine times,
+so a flip in it changes the product by a multiple of 9. The held multiplicand
+is ``dmul_x1``.
+
+The fold adds X, the product field in ``fold_x``, to Y*, the addend operand in
+``fma_ystar``. X has residue a b, or the sticky digit ``fma_prod_nz`` when the
+addend clamps (``fma_clamp``). Y* holds Y + 6 in every digit for a sum and
+15 - Y for a difference, and over 104 digits both forms add 3 to the residue
+of Y or of -Y. With y the residue of Y* and T = x + y + 6, the magnitude in
+``fold_mag`` must have residue T, except for a difference without a carry out
+of sum + 1 (``fma_sub`` and not ``fold_cout1``), whose nines' complement Y - X
+has residue -T. The sticky digit of the addend belongs to Y* and needs no term
+of its own.
+
+The split register of the fold's carry tree (``u_fold.u_pfx``, after level 4)
+holds carry nodes. A false carry into a digit whose operand digits sum to nine
+changes that digit by nine without a carry out, which no residue sees. A
+second tree, ``u_fold.u_pfx_copy``, takes the same inputs with its own split
+register, and every carry of the two trees is compared in the stage after the
+register. A mismatch joins the ``DFMA`` result. The copy is kept apart in
+synthesis by a ``dont_touch`` attribute on its instance.
+
+10.5.3  Schedule
+~~~~~~~~~~~~~~~~
+
+The lanes serve the cycles listed below, counted from the cycle L in which
+``dmul_last`` is high. Lanes 0 and 1 take the next operation's operands in its
+load cycle, which can be L + 1 or L + 2 after a multiply, so after L they
+serve only FMA cycles, before which no load can come. Each lane residue is
+registered and compared in the next cycle, except ``dmul_x9``, which is
+compared with zero straight from its tree.
+
+==============  ===============  ===============  ========  ===============
+Cycle           Lane 0           Lane 1           Lane 2    Lane 3
+==============  ===============  ===============  ========  ===============
+load            multiplicand     multiplier
+L - 2, FMA      ystar digits     ystar digits               ystar digits
+                0 to 34          35 to 69                   70 to 103
+L - 1           ``dmul_x1``      ``dmul_x2``      ``x4``    ``x5``
+L               ``acc_sum``      ``low``          ``x8``    ``x3``
+L + 1                                             ``x6``    ``x7``
+L + 2                                             ``x9``
+L + 3, FMA      ``fold_mag``     ``fold_mag``               ``fold_mag``
+                0 to 34          35 to 69                   70 to 103
+==============  ===============  ===============  ========  ===============
+
+The compares of each operation are listed below. E4 is L + 1 for a multiply
+and L + 4 for an FMA.
+
+============================================  ==========  ================
+Compare                                       Cycle       Bit
+============================================  ==========  ================
+``dmul_x1``, ``x2``, ``x4``, ``x5``           L           ``DMUL``
+multiplier digits, ``dmul_mplr`` zero         L           ``DMUL``
+product, ``dmul_x8``, ``dmul_x3``             L + 1       ``DMUL``
+``dmul_x6``, ``dmul_x7``, ``dmul_x9``         L + 2       ``DMUL``
+carry tree copy                               L + 2       ``DFMA``
+fold magnitude                                L + 4       ``DFMA``
+============================================  ==========  ================
+
+The failures of an operation collect in ``u_res.res_fail`` until its E5 cycle
+and then pass to ``dmul_chk_e6``. A flush (``iss_flush``) in any cycle up to
+the E5 cycle clears them. A flush in the E6 cycle itself does not clear the
+bit already shown.
+
+10.5.4  Covered and uncovered flops
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The flops that hold operation data seen by a check are listed below, with the
+cycles in which they are covered.
+
+=====================================================  ========  ==========================
+Flop                                                   Bits      Cycles covered
+=====================================================  ========  ==========================
+``u_dmul.dmul_x1`` to ``u_dmul.dmul_x9``               140 each  load (sums cycle for x3,
+                                                                 x6, x7, x9) to L - 1
+``u_dmul.dmul_mplr``                                   136       load to L - 1
+``u_dmul.dmul_acc_sum``                                136       load to L
+``u_dmul.dmul_acc_carry``                              34        load to L
+``u_dmul.dmul_low``                                    136       load to L
+``u_dmul.u_fold.fold_x``                               416       L + 1
+``u_dmul.u_fold.fold_raw``                             416       L + 2
+``u_dmul.u_fold.fold_gen``, ``fold_prop``              208       L + 2
+``u_dmul.u_fold.fold_mag``                             416       L + 3
+``u_dmul.u_fold.u_pfx.pfx_gen_reg``, ``pfx_prop_reg``  208       L + 2
+``u_dmul.u_fma.fma_ystar``                             416       L - 1 to L + 1 (sampled
+                                                                 in L - 2)
+=====================================================  ========  ==========================
+
+``fma_ystar`` is formed again every cycle from the held addend, so only a
+change between the sample and its use in L + 1 is seen. These registers hold
+3,782 flop bits in the RTL, and synthesis removes constant bits among them.
+The checks and the carry tree copy hold 263. The 2,881 flops that are not
+covered are listed below.
+
+================================================  =====  =============================
+Group                                             Bits   Reason
+================================================  =====  =============================
+``u_fma`` held operands ``fma_coef0`` to          1,649  aligner and operand capture,
+``fma_coef2``, ``fma_coef2_n``, ``fma_mcand``,           the FMA multiplicands are
+``fma_mplr``, ``fma_avec``, ``fma_coarse``,              read once, in the load cycle
+``fma_add_sticky``
+``u_fma`` exponents, classes, signs, shifts,      365    aligner and control
+floor and base
+``u_fold.fold_nz``, ``fold_lead``,                233    leading-digit search and
+``fold_sign_held``                                       window
+``dmul_spec_*``, ``dmul_exp*``, ``dmul_lzc*``,    309    exponent, placement, specials
+placement and control                                    and control
+hand-over flops ``dmul_*_e4``                     325    window output
+================================================  =====  =============================
+
+The window selection of both paths (``u_win``, the fold's barrel and
+leading-digit count), the exponents and the control state are not covered. The
+high-half resolve adders of ``u_win`` and ``u_fold`` are combinational. The
+fold's resolve is covered through ``fold_x``, whose prediction comes from the
+operand residues, and the window's resolve is not.
+
+10.6  Divide engine
+-------------------
+
+Each divider checks every divide and square root it computes with one residue
+relation between its operands and its final quotient and remainder, and with
+a compare of its held operand registers against residues captured when the
+operands arrived or in the first cycle the divider holds them. ``rdq_ddiv`` is
+checked modulo 9 by ``rdq_ddiv_res`` and ``rdq_bdiv`` modulo 15 by
+``rdq_bdiv_res``. The checks read the remainder after the last step, so the
+carry-save digits never enter the relation one step at a time. The trees sit
+on their own registered stages in the tail cycles and in E4 and E5, and read
+only existing flops, the tail adder's output and the quotient select.
+
+An operation whose result comes from the special bundle, or whose quotient or
+root is zero, skips the recurrence and is not judged. Every other operation is
+judged whatever its rounding attribute, including subnormal operands, results
+that overflow or underflow and exact results. Each divider drives its bit of
+``div_chk_e6`` on its own output, ``ddiv_chk_e6`` of ``rdq_ddiv`` and
+``bdiv_chk_e6`` of ``rdq_bdiv``. ``iss_div_cancel`` clears a report that is
+still in E4 or E5. A divide that committed early is never cancelled, so its
+report always arrives.
+
+10.6.1  Decimal divider
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every field is read as 4-bit digits, so the normalize shifts, the dividend
+scaling by ten and the decimal64 root move need no correction. The fields are
+listed below.
+
+========================  ==========================  ======  =========  =====================
+Signal                    Field                       Digits  Top digit  Wrap
+========================  ==========================  ======  =========  =====================
+``ddiv_rem_tl``           resolved remainder          37      -10^36     final sign
+``ddiv_quo_t2``           selected quotient or root   36      10^35      none, below 10^36
+``ddiv_norm0_e3``         dividend or radicand        34      10^33      none
+``ddiv_norm1_e3``         divisor                     34      10^33      none
+``ddiv_mult_it``, k 1-9   multiple k of the divisor   35      10^34      none, below 10^35
+========================  ==========================  ======  =========  =====================
+
+The top digit of the remainder weighs -10^36 when it is 9. The remainder is
+kept as digits and carries (``ddiv_rem_dig_it``, ``ddiv_rem_car_it``). Each
+step drops the carries out of digit 36, and the tail adder (``u_resolve``)
+drops its own carry out, so the resolved remainder equals the true remainder
+modulo 10^37. The true remainder lies within 21 of zero in units of digit 34,
+so digit 36 is 0 or 9 and the field's top bit is its sign. The check takes
+the field as signed, value minus 10^37 when the top bit is set, which gives
+the residue of the true remainder. The one wrap that the check removes
+therefore comes from the remainder's final sign.
+
+A divide step computes w' = 10 w - 10 q D in units of remainder digit 0, so
+after n steps the remainder is 10^n w0 - 10 D Q, with Q the uncorrected
+quotient. A root step computes w' = 10 w - s (2S + s u), which keeps
+w = 10^j (X - S^2). Every power of ten is 1 modulo 9, and the dividend scaling
+and the root's first digit change only places, so the relations below hold
+exactly modulo 9.
+
+===========  ===================================================================
+Operation    Relation checked
+===========  ===================================================================
+divide       x = r + d (q + n)
+root         x = r + (q + n) (q + n)
+===========  ===================================================================
+
+Here x and d are the captured residues, r the residue of the signed resolved
+remainder, q the residue of the selected quotient and n the remainder's sign
+bit (1 when negative), because a negative remainder selects the quotient one
+unit lower. The check keeps its own registered copy of n from the tail adder,
+so a flip of the divider's select flop ``ddiv_rem_neg_t2`` fails the
+relation.
+
+The held operands are compared as listed below. A root never reads the second
+operand, whose normalize shift may drop digits, so its divisor and multiples
+are not compared.
+
+=============================  ===================================  ==========
+Register                       Must equal                           Operations
+=============================  ===================================  ==========
+``ddiv_norm0_e3``              x                                    all
+``ddiv_norm1_e3``              d                                    divide
+``ddiv_mult_it`` field k       k d                                  divide
+=============================  ===================================  ==========
+
+Count c of the divider is cycle IS + 3 + c, and the bundle loads at count
+k - 4 (``RDQ_K_DDIV16`` or ``RDQ_K_DDIV34``). The steps end at count N, with
+N = 18 or 36 for a divide and 16 or 34 for a root. The nine multiples share
+three residue trees, each split in two halves with a register between, so each
+group of three is compared one cycle after its trees read it. The next
+operation can load new multiples and a new divisor residue at the end of E5 at
+the earliest, after the last of them is read. The check runs in the cycles
+listed below.
+
+=================  ===========  ================================================
+Cycle              Count        Work
+=================  ===========  ================================================
+setup              0            x and d captured from the held operands
+tail, first        k - 5        residue of the resolved remainder registered,
+                                remainder sign copied, held operands compared,
+                                halves of multiples 1 to 3 registered
+tail, second       k - 4        multiples 1 to 3 compared, halves of 4 to 6
+                                registered, residue of the selected quotient
+                                registered
+E4                 k - 3        multiples 4 to 6 compared, halves of 7 to 9
+                                registered, relation evaluated
+E5                 k - 2        multiples 7 to 9 compared, report registered
+                                to ``ddiv_chk_e6``
+E6                 k - 1        report
+=================  ===========  ================================================
+
+10.6.2  Binary divider
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every field is read in 4-bit groups, and 2^w is 1 modulo 15 only when 4
+divides w. The fields are listed below.
+
+==================  ==========================  ====  =======  =====================
+Signal              Field                       Bits  Top bit  Wrap
+==================  ==========================  ====  =======  =====================
+``unp0_nsig_e2``    dividend or radicand        113   2^112    none
+``bdiv_rem``        resolved remainder          118   -2^117   final sign
+``bdiv_quot``       selected quotient or root   116   2^115    none, below 1
+``bdiv_d``          divisor, 4 bits up          118   2^117    none
+==================  ==========================  ====  =======  =====================
+
+The remainder is kept in carry-save form (``bdiv_ws``, ``bdiv_wc``) with 2
+integer and 116 fraction bits. Each step drops the carry out of bit 117, and
+the tail adder drops its own, so the resolved remainder equals the true
+remainder modulo 2^118. The true remainder lies in (-2, 2), so bit 117 is its
+sign. The check takes the field as two's complement, which removes one
+multiple of 2^118, 4 modulo 15, when the sign is set. The wrap count thus
+comes from the remainder's final sign.
+
+A divide takes x/4 as its first remainder, or x/2 when x is below d, and a
+root takes x/4 or x/2 by the exponent's parity, so x enters moved up 2 or 3
+bits from the significand. A divide runs 58 radix-4 steps and a root 56 from
+its table start w2 = 16 (x - S2^2). Both end with a scaling of 4^58 = 2^116,
+which is 1 modulo 15, and the relations below hold exactly modulo 15.
+
+===========  ===================================================================
+Operation    Relation checked
+===========  ===================================================================
+divide       2^s x = r + d (q + n)
+root         2^s x = r + (q + n) (q + n)
+===========  ===================================================================
+
+Here x and d are the captured residues of the significands, s is 3 or 2 as
+above, r the residue of the signed resolved remainder, q that of the selected
+quotient and n the remainder's sign. The held divisor ``bdiv_d`` must equal d
+for a divide. A root never reads it.
+
+Count c of the divider is cycle IS + 3 + c. The steps run at counts 0 to 57
+(2 to 57 for a root), and the tail is count 58, in which the bundle loads. The
+check runs in the cycles listed below.
+
+=================  ===========  ================================================
+Cycle              Count        Work
+=================  ===========  ================================================
+E2                 before 0     x and s captured
+first step         0            d captured from the held divisor
+tail               58           residues of the resolved remainder, the selected
+                                quotient and the held divisor registered with
+                                the remainder sign
+E4                 after 58     relation and divisor compare evaluated,
+                                registered for E5
+E5                              registered to ``bdiv_chk_e6``
+E6                              report
+=================  ===========  ================================================
+
+10.6.3  Covered and uncovered flops
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The covered flops are listed below. A flip in them while they hold an
+operation's data fails that operation's check, except for the aliases listed
+after the tables. The cycles are counts as in sections 10.6.1 and 10.6.2, and
+k - 5 is the first tail cycle of the decimal divider.
+
+============================================  ====  ===========================
+Flop                                          Bits  Holds the operation's data
+============================================  ====  ===========================
+``u_div.u_ddiv.ddiv_norm0_e3``                136   counts 1 to k - 5
+``u_div.u_ddiv.ddiv_norm1_e3``                136   counts 1 to k - 5
+``u_div.u_ddiv.ddiv_mult_it``                 1260  counts 1 to k - 3
+``u_div.u_ddiv.ddiv_rem_dig_it``              148   counts 1 to k - 5
+``u_div.u_ddiv.ddiv_rem_car_it``              36    counts 1 to k - 5
+``u_div.u_ddiv.ddiv_quo_it``                  144   counts 1 to k - 4
+``u_div.u_ddiv.ddiv_quom_it``                 144   counts 1 to k - 4
+``u_div.u_ddiv.ddiv_rem_neg_t2``              1     count k - 4
+``u_div.u_bdiv.bdiv_ws``                      118   counts 0 to 58
+``u_div.u_bdiv.bdiv_wc``                      118   counts 0 to 58
+``u_div.u_bdiv.bdiv_q``                       118   counts 0 to 58
+``u_div.u_bdiv.bdiv_qm``                      118   counts 0 to 58
+``u_div.u_bdiv.bdiv_d``                       118   counts 1 to 58
+============================================  ====  ===========================
+
+These are 2,595 flops, 2,005 in the decimal and 590 in the binary divider.
+During the steps ``ddiv_quo_it`` and ``ddiv_quom_it`` (and ``bdiv_q`` and
+``bdiv_qm``) replace each other on a negative or zero digit, so a flip there
+can be overwritten before it reaches the result, and it is then harmless.
+After the last step only the selected register reaches the result and the
+check. The checks hold 98 flops of their own. The 1,099 flops that no residue
+covers are listed below. The hand-over bundle is covered by the adder's check
+once it enters E4.
+
+==========================================================================  ====  ==================
+Flops below ``u_div``                                                       Bits  Kind
+==========================================================================  ====  ==================
+``u_ddiv.ddiv_thr_pos_it``, ``ddiv_thr_neg_it``                             204   digit selection
+``u_ddiv.ddiv_busy``, ``ddiv_d128``, ``ddiv_sqrt``, ``ddiv_count``          9     control
+``u_ddiv`` E3 registers other than ``ddiv_norm0_e3`` and ``ddiv_norm1_e3``  182   exponent, special
+``u_ddiv.ddiv_exp_it``                                                      16    exponent
+``u_ddiv`` tail flops other than ``ddiv_rem_neg_t2``                        35    rounding, exponent
+``u_ddiv`` hand-over bundle ``ddiv_*_e4``                                   325   bundle
+``u_bdiv.bdiv_mask``                                                        118   digit place
+``u_bdiv.bdiv_busy``, ``bdiv_count``                                        7     control
+``u_bdiv`` operation state, flags and exponent                              28    control, exponent
+``u_bdiv`` hand-over bundle ``bdiv_*_e4``                                   173   bundle
+``u_ec.div_ec_valid``, ``div_ec_ok``                                        2     control
+==========================================================================  ====  ==================
+
+A flip in a selection threshold or in ``bdiv_mask`` often still fails a
+relation, because it makes the quotient disagree with the remainder, but no
+bound on that is claimed.
+
+A residue check cannot see an error that is a multiple of its modulus. A flip
+of one bit changes a field by a power of two times a power of the radix,
+which is never 0 modulo 9 or 15, so a flip in a held operand is always
+reported, and so is a flip in the remainder that leaves it within its range.
+A flip in the top digits or bits of the remainder during the steps can push it
+out of range, and the extra wraps that follow enter the relation and can
+cancel the flip. A flip in the quotient moves the relation by d times the
+flip, so it is missed when the divisor is 0 modulo 9 (decimal) or 15
+(binary). A flip delta in the root moves it by delta (2S + delta), so it is
+missed when 2S + delta is 0 modulo the check. A flip in the held multiples or
+the held divisor is reported even when it aliases in the relation, because
+the held compare does not depend on the quotient. A flip of a held operand in
+its capture cycle (count 0) enters both the capture and the first use, so it
+is not seen.
+
+10.7  Coverage summary
+----------------------
+
+The flop bits of each unit are listed below by what covers them. The counts
+are those of the RTL as ``dv/faults/flops.py`` elaborates it (``make
+faults-plan`` writes the list to ``build/faults/flops.txt``), sorted by the
+tables of sections 10.1 to 10.6. The column "Checks" holds the checks' own
+flops: residue registers, tree and node copies, and the error masks of
+``rdq_iss``.
+
+=================================  =======  ======  ======  =======  ======
+Unit                               Residue  Parity  Checks  Neither  Total
+=================================  =======  ======  ======  =======  ======
+``rdq_iss``                              0   3,438     241    6,806  10,485
+``rdq_rf``                               0   5,544       0    1,297   6,841
+``rdq_add``                            759       0     249      551   1,559
+``rdq_bmul``                         3,606       0     275    2,259   6,140
+``rdq_dmul``                         3,782       0     263    2,881   6,926
+``rdq_div``                          2,595       0      98    1,099   3,792
+``rdq_unp`` (three instances)            0       0       0      879     879
+``rdq_aln``                              0       0       0      908     908
+``rdq_rnd``                              0       0       0      864     864
+``rdq_rst_sync``                         0       0       0        2       2
+all                                 10,742   8,982   1,126   17,546  38,396
+=================================  =======  ======  ======  =======  ======
+
+The operand unpack, the aligner, the rounder and the pack hold no check,
+because section 16.3 of the interface specification names none for them.
+``rdq_pak`` holds no flop.
+
+11  Stage interfaces
 ====================
 
-10.1  Conventions
+11.1  Conventions
 -----------------
 
 Signals carry the prefix of the producing unit and the suffix of the stage in
@@ -633,7 +1967,7 @@ stage. The exception is ``rdq_pak``, whose E8 output is combinational from the
 E7 output flops and is registered by ``rdq_iss``. Every unit takes ``clk``
 and the synchronized ``rst_n``.
 
-10.2  Control line
+11.2  Control line
 ------------------
 
 ``rdq_iss`` keeps the control of the operation in each stage and drives it to
@@ -671,7 +2005,7 @@ Signal                  Width  Meaning
 ``div_ec_ok``           1      (input) the divide may commit early
 ======================  =====  ===================================================
 
-10.3  Unpack, E1 to E2
+11.3  Unpack, E1 to E2
 ----------------------
 
 ``rdq_unp`` is instantiated once per operand, with the prefixes ``unp0_``,
@@ -732,7 +2066,7 @@ Signal                  Width  Meaning
      - 16
      - Binary only: ``exp_e2 - lzc_e2``, two's complement.
 
-10.4  Align, E2 and E3
+11.4  Align, E2 and E3
 ----------------------
 
 ``rdq_aln`` takes the ``unp0_`` and ``unp1_`` bundles and the ``iss_*_e2``
@@ -813,7 +2147,7 @@ The exact value to be rounded is (-1)^s x (int(X) +/- (int(Y) + sticky x eps))
 x B^aln_exp, with 0 < eps < 1 and B the radix. Zero operands take the normal
 path, and the rounder applies the exact-zero sign rule.
 
-10.5  Multiplier hand-over into E4
+11.5  Multiplier hand-over into E4
 ----------------------------------
 
 ``rdq_add`` takes the ``aln_*_e4`` bundle, the ``iss_*_e4`` control and the
@@ -861,7 +2195,7 @@ l + P (decimal) or l + 113 (binary). A round position above the window is
 clamped and gives a wrong result with no flag, so the multiplier's window
 selection must keep l inside it.
 
-10.6  Adder to rounder, E5 to E6
+11.6  Adder to rounder, E5 to E6
 --------------------------------
 
 The compound adder hands the rounder three candidates and the facts needed to
@@ -944,7 +2278,7 @@ below.
      - as align
      - the special-result bundle, passed through unchanged
 
-10.7  Round, E7 to E8
+11.7  Round, E7 to E8
 ---------------------
 
 The ``rdq_rnd`` outputs, registered at the end of E7, are listed below.
@@ -977,7 +2311,7 @@ The ``rdq_rnd`` outputs, registered at the end of E7, are listed below.
      - 5
      - IEEE flags
 
-10.8  Pack, E8
+11.8  Pack, E8
 --------------
 
 ``rdq_pak`` takes the ``rnd_*_e8`` bundle with ``iss_format_e8`` and
@@ -993,11 +2327,11 @@ Signal             Width  Meaning
 ``pak_flags_e8``   5      flags
 =================  =====  ==================================================
 
-10.9  Register file
+11.9  Register file
 -------------------
 
 The register file ports of ``rdq_rf`` toward ``rdq_iss`` are listed below.
-The memory queues behind them are described in section 8.
+The memory queues behind them are described in sections 8 and 10.2.
 
 =====================================  =====  =====  ==========================
 Port                                   Dir    Width  Meaning
@@ -1015,11 +2349,11 @@ Port                                   Dir    Width  Meaning
 ``rf_wpar1``                           in     4      its parity
 =====================================  =====  =====  ==========================
 
-10.10  Engine start and cancel
+11.10  Engine start and cancel
 ------------------------------
 
 Every engine takes its operation from the control line at E2, together with
-the three unpack bundles of section 10.3 and the host operand
+the three unpack bundles of section 11.3 and the host operand
 ``iss_host_e2``. An engine starts when ``iss_valid_e2`` is high and the
 opcode and format are its own, as listed below. The operation leaves the
 control line after E2 and comes back at E4 in its reserved cycle.
@@ -1056,13 +2390,13 @@ E2, from the operand classes and leading-digit or leading-bit exponents and
 the trap enables ``iss_trap_enables``.
 
 Each engine drives a registered hand-over bundle with the fields of
-section 10.5 and the prefix ``bmul_``, ``dmul_`` or ``div_``. ``rdq_top`` ORs
+section 11.5 and the prefix ``bmul_``, ``dmul_`` or ``div_``. ``rdq_top`` ORs
 the three bundles into the ``mul_*`` inputs of ``rdq_add``. The preferred
 exponent of an exact decimal quotient is the lower of Q(s0) - Q(s1) and the
 exponent of the quotient's lowest non-zero digit, because ``rdq_add`` rounds
 at the preferred position when it lies above the normal one.
 
-10.11  Integer results
+11.11  Integer results
 ----------------------
 
 ``CVTFS`` and ``CVTFU`` produce a 64-bit integer for ``retire_host``. The
@@ -1077,7 +2411,7 @@ or a magnitude of 2^65 or more arrives as a special result. ``rdq_rnd`` and
 rounding and return the saturation values of the specification with invalid
 alone when it is exceeded.
 
-10.12  Other pipeline operations
+11.12  Other pipeline operations
 --------------------------------
 
 Every pipeline operation other than ``ADD`` and ``SUB`` uses the same stage
@@ -1098,7 +2432,7 @@ whole B128 ``RINT``                    carried in the preferred exponent, and is
 ``RINT``, ``RINTX``, ``SCALEB``,       ``rdq_aln`` places operand 0 against a
 ``QUANT``, ``CVTN``                    target exponent, and the adder's
                                        injection and the rounder do the rest.
-``CVTFS``, ``CVTFU``                   Integer mode, section 10.11.
+``CVTFS``, ``CVTFU``                   Integer mode, section 11.11.
 =====================================  =========================================
 
 Binary128 ``RINT`` of a value with a fraction rounds in place in a mode of
@@ -1111,7 +2445,7 @@ differ by 15 x 1024. Narrowing from decimal64 uses the decimal128 path with
 the decimal32 precision and limits, which the rounder selects from a one-hot
 format flop set in E6.
 
-10.13  Memory queues
+11.13  Memory queues
 --------------------
 
 ``rdq_iss`` drives the load and store queues of ``rdq_rf`` through the ports
@@ -1149,17 +2483,17 @@ and completed by ``rf_st_accept``, so a reported store has reached the L1.
 A load whose request is out when a trap is taken keeps its tag until its
 response arrives, and that response writes nothing.
 
-11  Radix conversions
+12  Radix conversions
 =====================
 
 The conversions between the decimal and binary formats (``CVTD32``,
 ``CVTD64``, ``CVTD128``, ``CVTB64`` and ``CVTB128``) run in ``rdq_bmul`` and
 reuse its Booth array. Both directions reduce a finite source to a product
 N x 5^j x 2^i with j from -6176 to 6111, which is formed with a rounded power
-of five and tested for an exact result before E4 rounds it. Section 12 shows
+of five and tested for an exact result before E4 rounds it. Section 13 shows
 that the table is wide enough for that test.
 
-11.1  Datapath
+12.1  Datapath
 --------------
 
 The datapath is split over the submodules below, so that place and route can
@@ -1171,7 +2505,7 @@ Module                     Contents
 ``rdq_bmul_xcv``           start decode, exponents and table index, control
                            counter, special operands, clamps, hand-over fields
 ``rdq_bmul_xtab``          power-of-five ROM, written by a generator (section
-                           12.1)
+                           13.1)
 ``rdq_bmul_xsm``           serial multiplier S = F(a) x 5^b, 18 bits a cycle
 ``rdq_bmul_xd2b``          BCD coefficient to binary, 4 digits a cycle, and the
                            normalize
@@ -1202,7 +2536,7 @@ for 23 iterations, so the whole of S (402 or 403 bits) enters it. The product
 N x S lies in [2^513, 2^516), and product bits 262 and up are kept. The error
 of the rounded table entry lies below bit 260.
 
-11.2  Exact-run test
+12.2  Exact-run test
 --------------------
 
 Because F(a) is rounded down, a source whose scaled value lies on a rounding
@@ -1212,15 +2546,15 @@ bits below the leading one. For a binary destination the run starts below
 the midpoint bit of the destination precision. For a decimal destination it
 is the fraction of y below its integer part. On a match the guard bits and
 sticky take the exact pattern, and a run of ones adds one unit at the bottom
-of the kept part. Any other pattern gives sticky 1. Section 12.2 shows that
+of the kept part. Any other pattern gives sticky 1. Section 13.2 shows that
 no source off the boundaries leaves such a run.
 
-11.3  Hand-over and exact decimal results
+12.3  Hand-over and exact decimal results
 -----------------------------------------
 
 A binary destination gets a window in the convention of the binary128
 multiply (section 7), clamped with the destination's limits, with the
-binary64 destination at the narrowing placement of section 10.12. A run of
+binary64 destination at the narrowing placement of section 11.12. A run of
 ones is handed over as ``bmul_cin_e4``. A decimal destination gets the
 integer of y converted to BCD, placed with its leading digit at P + 1. An
 exact decimal result is stripped of trailing zero digits toward exponent 0
@@ -1233,7 +2567,7 @@ inside a running conversion. E4 to E8 take the result
 format and radix from the opcode, because the control line carries the
 source format.
 
-11.4  Schedule and issue
+12.4  Schedule and issue
 ------------------------
 
 Each direction has one schedule for every operand class and format pair.
@@ -1264,7 +2598,7 @@ for the 7-cycle interval of an earlier BMUL, FMA or DCVT operation. It holds
 one completion buffer entry and is never committed early, so at most 15
 younger operations complete behind it before issue stalls until it commits.
 
-12  Radix conversion precision
+13  Radix conversion precision
 ==============================
 
 A conversion between the radixes multiplies the normalized source integer by
@@ -1273,7 +2607,7 @@ destination's round position. The power of five is rounded down, so a source
 that lies on a rounding boundary leaves a run of zeros or ones in those bits.
 A table of W = 256 bits is wide enough that no other source leaves such a run.
 
-12.1  Power-of-five table
+13.1  Power-of-five table
 -------------------------
 
 5^j is taken as 5^(64a) x 5^b with j = 64a + b, a from -97 to 95 and b from 0
@@ -1295,7 +2629,7 @@ Port                Dir    Bits  Meaning
 ``xtab_p_shift``    out    8     the shift, 5^b = ``xtab_p`` x 2^-shift
 ==================  =====  ====  ===========================================
 
-12.2  Product error
+13.2  Product error
 -------------------
 
 The source integer N has bit 112 set, F bit 255 and the aligned 5^b bit 146.
@@ -1333,7 +2667,7 @@ argument needs the product to be exact down to the test floor. Product bits
 dropped without their carry would add to the error and must stay below the
 floor as well.
 
-12.3  Worst cases
+13.3  Worst cases
 -----------------
 
 ``rtl/gen/rdq_xcv_search.py`` (``make xcv-search``, outside CI, 325 s on two
@@ -1383,7 +2717,7 @@ holds. The search takes k from the exact
 floor(e2 log10 2), which equals (e2 x 20201781) >> 26 for every binary128
 exponent.
 
-12.4  Exact and midpoint sources
+13.4  Exact and midpoint sources
 --------------------------------
 
 A distance is zero only for j from -48 to 50, where j = q for a decimal source
@@ -1417,13 +2751,13 @@ exact nor a midpoint, when the dropped digits of y are other than 0, 5 or 50.
 The table in ``rtl/gen/xcv_search.txt`` lists the binades of every j and one
 exact and one midpoint source for each.
 
-12.5  Directed cases
+13.5  Directed cases
 --------------------
 
 The search writes two case files into ``dv/tests/cases``. ``xcv_hard.txt``
 holds the 24 closest sources in range of each pair, one per coefficient, and
 the 4 closest outside the range where the pair has such binades.
-``xcv_exact.txt`` holds, for each pair and each j of section 12.4, one source
+``xcv_exact.txt`` holds, for each pair and each j of section 13.4, one source
 with an exact result and one midpoint source, with a normal result where one
 exists. Each line holds the source format, the destination format, the source
 encoding in hexadecimal and a note, which starts with ``hard``, ``outside``,
