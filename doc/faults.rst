@@ -23,9 +23,10 @@ elaborates ``rtl/rdq_top.f`` with ``read_slang`` and ``proc``, and
 below ``rdq_top``, with its bit range, in ``build/faults/flops.txt``. The
 list is written from the flop cells, which read_slang names after the
 register they drive. A table of name patterns, ``dv/faults/covered.txt``,
-then marks each flop as covered or uncovered, with the check document that
-says so. The first pattern that matches decides. A flop that no pattern
-matches is unlisted, is counted in the plan and is never flipped.
+then marks each flop as covered or uncovered, with the section of
+``doc/architecture.rst`` that says so. The first pattern that matches
+decides. A flop that no pattern matches is unlisted, is counted in the plan
+and is never flipped.
 
 The flips are drawn by ``dv/faults/campaign.py``. The covered flips are
 spread evenly over the covered units and the uncovered flips over the
@@ -41,11 +42,12 @@ starts one simulation per job with ``RDQ_FAULT_RUN`` defined and every flop
 starting from a random two-state value, and prints the summary, which is
 also written to ``build/faults/summary.txt``. Each job runs its share of the
 plan in one simulation, with a reset before every flip, and writes one line
-per flip to ``build/faults/run<n>/flips.jsonl``. At the default size, on the
-tree without the checks and two jobs at a time on a shared machine,
-``make faults`` took 1,761 s of CPU time and 1,020 s of wall-clock time. It
-was not run with eight jobs at a time. The variables below set the
-campaign.
+per flip to ``build/faults/run<n>/flips.jsonl``. The summary has one line per
+class and unit with the number of flips in each outcome, a line per class
+over all units, and the flop, bit, cycle and first deviation of every silent
+flip into a covered flop. ``make faults-plan`` writes the flop list and the
+plan alone, with the flop bits of each class and unit in
+``build/faults/plan/flops.txt``. The variables below set the campaign.
 
 =========================  =======  =========================================
 Variable                   Default  Use
@@ -78,39 +80,46 @@ of the flip.
 3  Flop Classes
 ===============
 
-The units of ``covered.txt`` are listed below with the document each
-pattern comes from. The check documents are ``doc/checks/<unit>.rst`` of
-the unit's designer.
+The units of ``covered.txt`` are listed below with the section of
+``doc/architecture.rst`` that each pattern comes from.
 
-=======  =========  ==========================================  ==================
-Unit     Class      Flops                                       Source
-=======  =========  ==========================================  ==================
-rf       covered    register values and parity                  ``rdq_rf.rst`` 6.1
-sq       covered    store queue data and parity, request data   ``rdq_rf.rst`` 6.1
-lq       covered    load response data and parity               ``rdq_rf.rst`` 6.1
-cb       covered    completion buffer data and parity           ``rdq_iss.rst`` 4
-e1       covered    E1 operand flops and their parity           ``rdq_iss.rst`` 4
-add      covered    E5 and E6 adder flops                       ``rdq_add.rst`` 6
-bmul     covered    array, fold and converter flops             ``rdq_bmul.rst`` 6
-dmul     covered    multiples, accumulator, fold, addend        ``rdq_dmul.rst`` 5
-ddiv     covered    decimal divider operands and recurrence     ``rdq_div.rst`` 5
-bdiv     covered    binary divider operands and recurrence      ``rdq_div.rst`` 5
-rf       uncovered  queue pointers, addresses and control       ``rdq_rf.rst`` 6.2
-iss      uncovered  report queue, tags, pass-through data,      ``rdq_iss.rst`` 4
+=======  =========  ==========================================  ===============
+Unit     Class      Flops                                       Section
+=======  =========  ==========================================  ===============
+rf       covered    register values and parity                  10.2.6
+sq       covered    store queue data and parity, request data   10.2.6
+lq       covered    load response data and parity               10.2.6
+cb       covered    completion buffer data and parity           10.1.1
+e1       covered    E1 operand flops and their parity           10.1.1
+add      covered    E5 and E6 adder flops                       10.3.5
+bmul     covered    array, fold and converter flops             10.4.6
+dmul     covered    multiples, accumulator, fold, addend        10.5.4
+ddiv     covered    decimal divider operands and recurrence     10.6.3
+bdiv     covered    binary divider operands and recurrence      10.6.3
+rf       uncovered  queue pointers, addresses and control       10.2.6
+iss      uncovered  report queue, tags, pass-through data,      10.1.7
                     control state
-add      uncovered  control, exponents, specials                ``rdq_add.rst`` 6
-bmul     uncovered  aligner output, windows, control            ``rdq_bmul.rst`` 7
-dmul     uncovered  operand capture, exponents, window          ``rdq_dmul.rst`` 6
-div      uncovered  selection, control, exponents, bundles      ``rdq_div.rst`` 6
-unp      uncovered  operand unpack                              ``interface.rst``
-aln      uncovered  aligner                                     ``interface.rst``
-rnd      uncovered  rounder                                     ``interface.rst``
-pak      uncovered  pack                                        ``interface.rst``
-=======  =========  ==========================================  ==================
+add      uncovered  control, exponents, specials                10.3.5
+bmul     uncovered  aligner output, windows, control            10.4.6
+dmul     uncovered  operand capture, exponents, window          10.5.4
+div      uncovered  selection, control, exponents, bundles      10.6.3
+unp      uncovered  operand unpack                              10.7
+aln      uncovered  aligner                                     10.7
+rnd      uncovered  rounder                                     10.7
+=======  =========  ==========================================  ===============
+
+The table of ``covered.txt`` differs from section 10.7 of the architecture in
+two places. It counts the pass-through data of ``rdq_iss``
+(``u_iss.u_ctl.gen_pass[s].data_q`` and ``par_q``), the host parity bits of
+the issue queue entries and ``iss_host_par_e1`` as uncovered, where section
+10.1.1 counts them as covered by parity. It also counts the checks' own flops
+of ``rdq_bmul``, ``rdq_dmul`` and ``rdq_bdiv`` as uncovered, while those of
+``rdq_add`` (``u_add.u_res``) and ``rdq_ddiv`` (``u_div.u_ddiv.u_res``) match
+no pattern and are unlisted.
 
 The operand unpack, the aligner, the rounder and the pack are uncovered
 because section 16.3 of the interface specification names no check of
-them. The table marks whole flops, so a flop that is covered in part is
+them. ``rdq_pak`` holds no flop. The table marks whole flops, so a flop that is covered in part is
 counted as covered in full. The zero fill of ``u_bmul.bmul_mplier`` (bits
 125 to 108, never read) is such a part, and flips into it end masked.
 
@@ -152,20 +161,14 @@ happens after a detection is judged.
 
 The target is that no flip into a covered flop ends silent. ``make faults``
 fails when one does, when a planned flip has no result and when a job's
-simulation ends with a non-zero exit code, which a failed checker
-assertion gives. The summary names each such job. The rate of
+simulation ends with a non-zero exit code. The summary names each such
+job. The rate of
 silent corruption of the uncovered flops is reported and has no target.
 
 5  Results
 ==========
 
-The summary has one line per class and unit with the number of flips in
-each outcome, a line per class over all units, and the flop, bit, cycle and
-first deviation of every silent flip into a covered flop. No results are
-given here yet. The RTL that this campaign was written against holds none
-of the parity and residue checks, so a run of it measures nothing about
-them. The figures are to be taken from ``make faults`` on the tree with the
-checks.
+No results of ``make faults`` on this RTL are recorded here.
 
 6  Limits
 =========
@@ -175,20 +178,18 @@ data in only a few cycles of a stream, so many covered flips end masked
 without meeting the check. The masked share therefore says little about the
 checks, and the silent count of the covered flops is the figure of interest.
 
-A flop added by a change and not yet named in ``covered.txt`` is unlisted
-and is not flipped.
+A flop that no line of ``covered.txt`` matches is unlisted and is not
+flipped. On this RTL these are the check flops of ``u_add.u_res`` (249 bits)
+and ``u_div.u_ddiv.u_res`` (67 bits) and the reset synchronizer (2 bits).
 
 Each flip runs after a reset of the block, so a fault is never combined
 with state left by an earlier one. A run ends at the first deviation,
 which leaves out faults whose damage would show only much later than the
 stream.
 
-The bound checkers are built with ``RDQ_FAULT_RUN``, but some of their
-assertions still judge state that a flip can change, for example
-``a_idle_zero`` of the divider checkers and ``a_eng_placeholder_owner`` of
-the issue unit. Every job then ends with exit code 1 and the target fails,
-whatever the classes. A run whose flips hit only the register file ends
-with exit code 0.
+The campaign leaves the bound checkers out of its build, because a flip in
+control state can fire a protocol assertion and end the whole job. Every
+run is therefore judged by the model alone.
 
 The model knows nothing of the fault, so a run in which the block repairs
 an error, such as a bad store queue copy replaced by the good one, is
