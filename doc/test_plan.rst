@@ -110,8 +110,8 @@ in ``make test``.
        other test of the unit), the bound assertion ``a_add_chk_quiet`` in
        every top-level module
      - ``add_chk_e8`` low in every fault-free cycle, and for flipped flops
-       exactly as the bench's model of the adder predicts
-       (``doc/checks/rdq_add.rst``)
+       exactly as the bench's model of the adder predicts (section 10.3 of
+       ``doc/architecture.rst``)
    * - Conversions between the radixes
      - ``dv/model/tests`` (``test_radix_directed``, ``test_radix_random``,
        ``test_radix_tables``), unit ``xcv`` (``test_xcv_tables``,
@@ -126,7 +126,29 @@ in ``make test``.
        ``bmul_chk_e6`` in every cycle of both units' tests, and
        ``a_no_check_alarm`` in every top-level test
      - no bit for a fault-free operation, and the expected bits at E6 for
-       one flipped flop of each covered group (``doc/checks/rdq_bmul.rst``)
+       one flipped flop of each covered group (section 10.4 of
+       ``doc/architecture.rst``)
+   * - Residue checks of the decimal multiplier
+     - unit ``dmul`` (``test_residue_clean``, ``test_residue_inject_product``,
+       ``test_residue_inject_held``, ``test_residue_inject_fold``,
+       ``test_residue_inject_cancel``), ``dmul_chk_e6`` in every cycle of the
+       unit's tests, and ``a_no_residue_alarm`` in every top-level test
+     - no bit for a fault-free operation, the expected bit in the E6 cycle of
+       a flipped operation, none after a flush
+   * - Residue checks of the dividers
+     - unit ``bdiv`` (``test_div_fault``, built with ``RDQ_FAULT_RUN``), the
+       check bits in every cycle of the ``ddiv`` and ``bdiv`` benches, and
+       ``a_chk_quiet`` in every top-level test
+     - the report in the E6 cycle of a flipped operation, none where the
+       operands predict an alias or a cancel drops it
+   * - Parity and error traps of the issue unit
+     - ``test_top_iss_errors``, unit ``iss_ctl`` (``test_pass_parity``,
+       ``test_pass_parity_carried``)
+     - see section 7
+   * - Error detection at the top
+     - ``test_top_err_parity``, ``test_top_err_deferred``,
+       ``test_top_err_checks``, ``test_top_err_residue``
+     - see section 7
    * - Rounding, overflow, underflow
      - unit ``rnd`` (``test_case_split``, ``test_carry_digit``,
        ``test_subnormal_results``, ``test_overflow_every_attribute``)
@@ -221,8 +243,8 @@ in ``make test``.
      - parity read as written on both write ports, port 0 winning, reset to
        zero, load response parity, stores dropped before the offer, and
        faults in each copy of a store the L1 holds for 200 cycles, with a
-       word lost in both copies while held and in the cycle of acceptance,
-       described in ``doc/checks/rdq_rf.rst``
+       word lost in both copies while held and in the cycle of acceptance
+       (section 10.2 of ``doc/architecture.rst``)
    * - Review cases of the divide path and the memory queues
      - ``test_top_review``
      - the tests named in rows R1 to R9, R14 and R15 of
@@ -956,24 +978,31 @@ own timing.
 7  Error Detection Tests
 ========================
 
-The error checks of section 16 of the interface specification are tested by
-injecting faults into named flops of the running design, as described in
-section 5 of ``dv/tb/README.rst``. Each test declares its faults to the
-model, which predicts the error report, the discarded operations and every
-register, store and sticky flag that follows. The scoreboard compares the
-report stream, every store request and the final read-back of all registers
-with the model, so a corrupt value that reaches a register, the memory port
-or a report fails the test. Every other top-level test checks that no
-``CHK`` or ``PAR`` report appears without a fault.
+The error checks of section 16 of the interface specification and section 10
+of ``doc/architecture.rst`` are tested by injecting faults into named flops
+of the running design, as described in section 5 of ``dv/tb/README.rst``.
+Each test of the ``test_top_err_*`` modules declares its faults to the model,
+which predicts the error report, the discarded operations and every register,
+store and sticky flag that follows. The scoreboard compares the report
+stream, every store request and the final read-back of all registers with the
+model, so a corrupt value that reaches a register, the memory port or a
+report fails the test. Every other top-level test checks that no ``CHK`` or
+``PAR`` report appears without a fault.
 
-7.1  Tests
-----------
+The fault modules (``test_top_err_*`` and ``test_top_iss_errors``, the
+Makefile's ``FAULT_TESTS``) are compiled with ``RDQ_FAULT_RUN``, which leaves
+out the checkers' datapath assertions that an injected fault fires. The
+protocol assertions stay on. Tests that fail are listed with their reason in
+``dv/known_failures.txt``.
 
-The fault tests are listed below, in the modules ``test_top_err_parity``,
+7.1  Top-level tests
+--------------------
+
+The fault tests of the modules ``test_top_err_parity``,
 ``test_top_err_deferred``, ``test_top_err_checks`` and
-``test_top_err_residue``. Each module runs in a few thousand cycles. The
-residue tests invert a covered flop that the unit's check document
-(``doc/checks``) names, in a cycle in which it holds the operation's data,
+``test_top_err_residue`` are listed below. Each module runs in a few thousand
+cycles. The residue tests invert a covered flop of section 10 of
+``doc/architecture.rst``, in a cycle in which it holds the operation's data,
 instead of forcing the check output.
 
 .. list-table::
@@ -1031,7 +1060,6 @@ instead of forcing the check output.
        report. With both copies of one word bad while offered, the error is
        taken then, and the store reaches the L1 at its acceptance and
        reports ``CHK`` with ``STORE``.
-
    * - ``test_check_each_unit``
      - The check output of the compound adder, the binary multiplier
        (``BMUL``, ``BFMA``, ``BCVT``) and the decimal multiplier (``DMUL``,
@@ -1070,15 +1098,159 @@ instead of forcing the check output.
        early. A deferred ``CHK``, the destination poisoned until a whole
        write.
 
-These tests are listed in ``dv/known_failures.txt`` until the error
-detection RTL is in this tree.
+The module ``test_top_iss_errors`` drives the issue unit's error rules by
+forcing its error state. It flips E1 parity bits, forces ``par_q``,
+``par_mask_q`` and ``chk_mask_q`` of an operation's entry, and raises
+``eng_chk_e6`` and ``add_chk_e8`` for one operation. Its tests are listed
+below.
 
-7.2  Cover points
------------------
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
 
-The cover points below are planned for the bound checkers and are not yet
-collected, so no figure is claimed for them. The test named for each point
-is the one meant to reach it.
+   * - Test
+     - Case
+   * - ``test_e1_operand_words``
+     - A flipped parity bit of a word the operation reads traps with ``PAR``
+       and the source's mask bit, and the destination keeps its old value. A
+       flip in a word it does not read changes nothing.
+   * - ``test_e1_divide_before_early_commit``
+     - With the buffer empty and no trap enabled, a D128 ``DIV`` that finds a
+       parity error in E1 traps with ``PAR`` and never writes port 1.
+   * - ``test_entry_parity``
+     - A bad word 0 of a host result traps with ``PAR`` and ``ENTRY``, and a
+       bad word 2 is not checked.
+   * - ``test_entry_masks``
+     - A ``PAR`` mask traps at the head before the result, a ``CHK`` mask
+       with the result, ``PAR`` wins over ``CHK``, and both win over an
+       enabled flag.
+   * - ``test_residue_results``
+     - An engine check bit in E6 and the adder check in E8 trap with ``CHK``
+       and their mask. A bit raised in a cycle with no operation in E6 is
+       ignored.
+   * - ``test_deferred_divide``
+     - An early-committed divide whose check fails at E8 completes its report
+       as ``CHK`` with ``DDIV``, writes its register with every parity bit
+       inverted and adds no sticky flag, and the reports committed behind it
+       follow.
+   * - ``test_deferred_store``
+     - A store whose entry holds bad parity in word 0 is dropped with
+       ``rf_st_error``, and its report completes as ``CHK`` with ``STORE``.
+       An operation that has not committed is discarded.
+   * - ``test_load_parity``
+     - A load response with a bad parity bit is written with that parity, and
+       a reader of the word traps with ``PAR`` and ``S0``.
+   * - ``test_deferred_during_trap``
+     - A divide fails its check while the trap of a younger operation is
+       outstanding. Its ``CHK`` report leaves ahead of that trap's report, and
+       one ``trap_ack`` releases issue.
+   * - ``test_deferred_with_commit``
+     - A divide fails its check in a cycle in which a done move waits at the
+       head. The move neither commits nor reports.
+
+7.2  Unit tests
+---------------
+
+The unit benches test each check on its own. Every bench that contains a
+check compares its output with zero in every cycle of every fault-free test,
+and the tests below add the edge cases and the injections. An injection
+inverts one bit of a covered flop by a deposit while an operation holds it
+and requires the expected bits in that operation's check cycle and nowhere
+else.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 34 52
+
+   * - Unit
+     - Tests
+     - Case
+   * - ``add``
+     - ``test_residue_wrap``, ``test_residue_faults``,
+       ``test_residue_carry_node``, ``test_residue_special_path``
+     - carries out of the field and every injection with no alarm, one bit of
+       each flop group as the bench's reference predicts, a carry node that
+       alone carries into an all-ones nibble or an all-nines digit, and
+       operations that take the special path
+   * - ``bmul``
+     - ``test_bmul_res`` (``test_res_clean_mul``, ``test_res_clean_fma``,
+       ``test_res_clean_fold``, ``test_res_inject_mul``,
+       ``test_res_inject_fma``, ``test_res_inject_fold``,
+       ``test_res_inject_zero_residue``, ``test_res_inject_cvt``,
+       ``test_res_inject_int_cvt``, ``test_res_inject_flush``)
+     - Booth digits -2 and +2 only, significands of residue 0 and all ones
+       with no alarm, the bits of section 10.4.7 for each flop group, a held
+       factor whose partner is 0 modulo 15, and flushed operations
+   * - ``xcv``
+     - ``test_xcv_res`` (``test_xcv_res_clean``, ``test_xcv_res_inject``,
+       ``test_xcv_res_zero_residue``, ``test_xcv_res_inject_converters``)
+     - the same for the radix conversions, with a source of residue 0 that
+       leaves only the comparison of S as read
+   * - ``dmul``
+     - ``test_residue_clean``, ``test_residue_inject_product``,
+       ``test_residue_inject_held``, ``test_residue_inject_fold``,
+       ``test_residue_inject_cancel``
+     - every pair of coefficient lengths and all-nines products with no
+       alarm, each covered group, a multiplier of nine ones that uses the 1x
+       multiple nine times, the carry node under an addend of nines, and
+       flushes in E4 and E5
+   * - ``bdiv``
+     - ``test_div_fault`` (``test_div_fault_decimal``,
+       ``test_div_fault_binary``), built with ``RDQ_FAULT_RUN``
+     - every covered group of both dividers, no report where the operands
+       predict an alias, and a cancel in the hand-over cycle or in E5
+   * - ``rf``
+     - ``test_rf_parity`` (``test_reg_parity_ports``, ``test_load_parity``),
+       ``test_rf_fault`` (16 tests), built with ``RDQ_FAULT_RUN``
+     - parity read as written, load response parity, stores dropped before
+       the offer, a store held 200 cycles with flips in either copy, and a
+       word lost in both copies while held and at acceptance
+   * - ``iss_ctl``
+     - ``test_pass_parity``, ``test_pass_parity_carried``
+     - the pass-through parity of section 10.1.3 with good parity and with
+       one bad source or host word
+   * - ``res``
+     - ``residues_at_design_widths``, ``residue_products``
+     - ``rdq_res`` at every design width, unsigned and signed, and
+       ``rdq_res_mul`` over all input pairs
+
+7.3  Assertions
+---------------
+
+The bound assertions below check for false alarms in every top-level test
+that is not compiled with ``RDQ_FAULT_RUN``. The parity assertions of
+``rdq_rf_chk`` are listed in section 10.2.7 of ``doc/architecture.rst``.
+
+=========================  ==================  ==================================
+Assertion                  Checker             Property
+=========================  ==================  ==================================
+``a_add_chk_quiet``        ``rdq_add_chk``     ``add_chk_e8`` stays low
+``a_no_check_alarm``       ``rdq_bmul_chk``    ``bmul_chk_e6`` stays 0
+``a_no_residue_alarm``     ``rdq_dmul_chk``    ``dmul_chk_e6`` stays 0
+``a_chk_quiet``            ``rdq_ddiv_chk``,   each check bit stays low
+                           ``rdq_bdiv_chk``
+=========================  ==================  ==================================
+
+``a_chk_in_e6`` and ``a_chk_known`` of the divider checkers hold in every run,
+fault runs included.
+
+7.4  Coverage
+-------------
+
+The fault modules are left out of ``make coverage`` (``COV_TOP_TESTS`` in
+``dv/coverage.mk`` filters out ``FAULT_TESTS``). They write internal flops
+that the coverage build does not make public, and they need
+``RDQ_FAULT_RUN``, which the one top-level coverage build does not define. The
+error logic they reach is therefore not part of the line and branch figure.
+``make coverage-units`` builds each unit bench once, without the
+``RDQ_FAULT_RUN`` that ``make test`` passes to ``test_rf_fault`` and
+``test_div_fault``, so those two modules run there with the datapath
+assertions compiled in, which an injected fault can fire. ``make
+coverage-units`` was not run on this RTL.
+
+The points below are not collected by ``rdq_cov_chk`` or any other checker,
+so ``make coverage`` gives no figure for them. The test named for each point
+is written to reach it and checks its outcome.
 
 .. list-table::
    :header-rows: 1
