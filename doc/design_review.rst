@@ -412,3 +412,102 @@ and the square root plan drew no finding.
        case, and coefficients of 1 to P digits in both multiplicands against addends
        at every distance from P + 3 digits above the product to 2P + 2 below
        it, in both formats
+
+3  Residue checking and register parity
+=======================================
+
+The plan for residue checking and register parity was reviewed in the same
+way before the work began. Its findings are listed below as rows C1 to C5.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 12 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - C1
+     - A committed decimal128 store passes its parity check and is offered.
+       The L1 holds it for 200 cycles, and in the 40th a bit of the held
+       write data flips. The request cannot be withdrawn, so the L1 takes
+       the corrupt data and the report completes normally.
+     - data corruption
+     - The offered write data is driven word by word from whichever of two
+       held copies (the store queue entry and the request register, each
+       with word parity) has good parity, chosen again in every cycle of the
+       offer. Both copies of one word bad while the store is offered raise a
+       deferred ``CHK`` for that store. The error is found from flops in the
+       first such cycle, because the acceptance input cannot reach the flush
+       in the same cycle.
+     - ``test_top_err_deferred`` (``test_offered_store_copies``) and the
+       unit test ``test_rf_fault`` (``test_held_flip_request_data``,
+       ``test_held_flip_queue_data``, ``test_held_flip_parity``,
+       ``test_held_flip_request_then_queue``,
+       ``test_held_flip_queue_then_request``,
+       ``test_held_flip_masked_word``, ``test_held_lost_request_first``,
+       ``test_held_lost_queue_first``, ``test_held_lost_at_accept``,
+       ``test_held_lost_both_at_accept``)
+   * - C2
+     - With the completion buffer empty and no trap enabled, a D128 ``DIV``
+       issues in cycle t, is the undone head in t + 1 and commits early,
+       while E1 finds a parity error in its source in t + 1. The error
+       reaches the entry after it is freed, so it is lost or lands on the
+       entry's next user. When it is lost, the divider's residue check
+       predicts from the same corrupt operand and passes, and a wrong
+       quotient is written with good parity.
+     - data corruption, or the wrong operation traps
+     - An early-commit entry commits only after its E1 parity result has
+       joined it. A failing divide then traps precisely with ``PAR``.
+     - ``test_top_iss_errors`` (``test_e1_divide_before_early_commit``) and
+       ``test_top_err_deferred`` (``test_divide_operand_parity``)
+   * - C3
+     - Binary128 ``MUL`` with s1 = 1.875, whose significand 15 x 2^109 is 0
+       modulo 15. A flip in the held multiplicand during the iterations
+       changes the product by a multiple of 15 x 2^109, and the check
+       predicts 0 and sees 0. A decimal multiplier coefficient of 111111111
+       hides a flip in the 1x multiple in the same way, and the dividers'
+       divisor multiples are exposed whenever the quotient formed after the
+       flip is 0 modulo the check.
+     - data corruption
+     - Each operand's residue is captured with the operand. After its last
+       use every held operand register is checked against it, and every
+       precomputed multiple against its factor times the operand residue.
+     - unit tests ``test_bmul_res`` (``test_res_inject_zero_residue``),
+       ``test_xcv_res`` (``test_xcv_res_zero_residue``), ``test_dmul``
+       (``test_residue_inject_held``) and ``test_div_fault``
+       (``test_div_fault_decimal``, ``test_div_fault_binary``), and
+       ``test_top_err_residue`` (``test_residue_decimal_multiplier``,
+       ``test_residue_divider_precise``)
+   * - C4
+     - In a decimal add 400 + 500, flipping the registered prefix node that
+       feeds only the carry into digit 2 turns 900 into 000 in that digit
+       range, a change of 900, which is 0 modulo 9. A group node in binary
+       turns a nibble of all ones into 0 with no carry out, a change of
+       15 x 16^k, which is 0 modulo 15. In this adder the decimal case gives
+       hex A in that digit, because the digit's correction follows the carry
+       out that the tree computed, and the residue sees it. The binary case
+       is seen by no residue.
+     - data corruption
+     - The registered nodes of every split carry tree are duplicated and
+       compared in the next stage, and the result joins that adder's check.
+     - unit tests ``test_add`` (``test_residue_carry_node``), ``test_dmul``
+       (``test_residue_inject_fold``) and ``test_bmul_res``
+       (``test_res_inject_fold``)
+   * - C5
+     - Binary128 ``MUL`` by 1.5 has Booth digits -2 and +2 only. The -2 row
+       enters the carry-save accumulator in two's complement, so sum plus
+       carry exceeds the product by a power of two. An unsigned nibble sum
+       counts it, and the check fails with no fault.
+     - false alarm
+     - Each checked field has a stated width, top-bit weight and wrap
+       source, and the prediction takes the wraps off. The residue generator
+       takes a signed top word.
+     - unit tests ``test_bmul_res`` (``test_res_clean_mul``,
+       ``test_res_clean_fma``, ``test_res_clean_fold``), ``test_xcv_res``
+       (``test_xcv_res_clean``), ``test_add`` (``test_residue_wrap``),
+       ``test_dmul`` (``test_residue_clean``) and ``test_res``
+       (``residues_at_design_widths``), and the assertions
+       ``a_add_chk_quiet``, ``a_no_check_alarm``, ``a_no_residue_alarm`` and
+       ``a_chk_quiet`` in every top-level test without ``RDQ_FAULT_RUN``
