@@ -34,7 +34,7 @@ MIXES = {
 }
 GENERAL_WINDOW = 160
 
-# Busy flops of the dividers (doc/checks/rdq_div.rst, section 6), logged
+# Busy flops of the dividers (doc/architecture.rst section 10.6), logged
 # with each flip so that a run shows how many flips met an operation
 BUSY = {"ddiv": "u_div.u_ddiv.ddiv_busy", "bdiv": "u_div.u_bdiv.bdiv_busy"}
 

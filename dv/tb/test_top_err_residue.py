@@ -51,14 +51,12 @@ def younger(count, first=20):
 # ----------------------------------------------------------------------------
 # Cases
 # ----------------------------------------------------------------------------
-# Flop, bit and cycle after IS, from the designers' check documents: the
-# adder (doc/checks/rdq_add.rst, section 6) holds H0, H1 and HC in E6, which
-# is IS + 6 for a pipeline operation and k + 2 for an engine result. The
-# decimal multiplier (rdq_dmul.rst, sections 4 and 5) counts from L, the
-# dmul_last cycle, which is E4 - 1 for a multiply and E4 - 4 for an FMA.
-# The dividers (rdq_div.rst, sections 3.3, 4.3 and 5) count c from IS + 3,
-# and the binary multiplier (rdq_bmul.rst, sections 5 and 6) counts from
-# E2, which is IS + 2.
+# Flop, bit and cycle after IS, from doc/architecture.rst section 10: the
+# adder (10.3) holds H0, H1 and HC in E6, which is IS + 6 for a pipeline
+# operation and k + 2 for an engine result. The decimal multiplier (10.5)
+# counts from L, the dmul_last cycle, which is E4 - 1 for a multiply and
+# E4 - 4 for an FMA. The dividers (10.6) count c from IS + 3, and the binary
+# multiplier (10.4) counts from E2, which is IS + 2.
 ADD_CASES = (
     ("D64 ADD", arith(OP.ADD, FMT.D64, RM.RNE, D64_A, D64_B, RESULT),
      "u_add.u_e5.add_h0_e6", 37, 6),
