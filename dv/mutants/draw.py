@@ -15,7 +15,7 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 
 # ----------------------------------------------------------------------------
-# Units, their files, their share of the 30 faults and their catching test
+# Units, their files, their share of the faults and their catching test
 # ----------------------------------------------------------------------------
 # Shares follow the expected size of each unit's logic. The test is the one
 # module that should catch a fault in that unit: the unit's own testbench
@@ -40,12 +40,30 @@ UNITS = {
     # lines that changed since release 1.1 (see SINCE)
     "dfma":  (("rdq_dmul*.v",), 4, "units/dmul/test_dmul"),
     "dsqrt": (("rdq_ddiv*.v",), 4, "units/ddiv/test_ddiv"),
+    # Error detection, drawn after the decimal FMA and square root on the
+    # lines that changed since release 1.2. Each unit takes the residue or
+    # parity files and the changed lines of the units that feed them, and its
+    # test is a fault module that injects into that logic.
+    "iss_err":  (("rdq_iss*.v",), 2, "top/test_top_iss_errors"),
+    "rf_err":   (("rdq_rf*.v",), 2, "units/rf/test_rf_fault"),
+    "res":      (("rdq_res.v", "rdq_res_mul.v"), 1, "units/res/test_res"),
+    "add_res":  (("rdq_add_res.v", "rdq_add.v", "rdq_add_e4.v"), 1, "units/add/test_add"),
+    "bmul_res": (("rdq_bmul_res.v", "rdq_bmul_fres.v", "rdq_bmul_cres.v", "rdq_bmul.v",
+                  "rdq_bmul_fma.v", "rdq_bmul_cvt.v"), 1, "units/bmul/test_bmul_res"),
+    "xcv_res":  (("rdq_bmul_xres.v", "rdq_bmul_xcres.v", "rdq_bmul_xcv*.v", "rdq_bmul_xsm.v"), 1,
+                 "units/xcv/test_xcv_res"),
+    "dmul_res": (("rdq_dmul_res.v", "rdq_dmul.v", "rdq_dmul_fold.v"), 1, "units/dmul/test_dmul"),
+    "div_res":  (("rdq_ddiv_res.v", "rdq_bdiv_res.v", "rdq_ddiv.v", "rdq_bdiv.v", "rdq_div.v"), 1,
+                 "units/bdiv/test_div_fault"),
 }
 
 # Units drawn only on the lines added or changed since a commit, so that
 # the faults land in new logic. A file that the commit lacks counts whole.
 RELEASE_1_1 = "ba0b4b6"
+RELEASE_1_2 = "dd44fbe"
 SINCE = {"dfma": RELEASE_1_1, "dsqrt": RELEASE_1_1}
+SINCE.update({unit: RELEASE_1_2 for unit in (
+    "iss_err", "rf_err", "res", "add_res", "bmul_res", "xcv_res", "dmul_res", "div_res")})
 
 # Files whose faults another module exercises better than the unit default
 FILE_TESTS = {
@@ -59,9 +77,9 @@ FILE_TESTS = {
 }
 
 # Units whose share has an odd count give their extra fault to control logic
-# in this order and to datapath logic in the next, so that 15 of the 30 are
-# control faults.
-ODD_CONTROL_FIRST = ("aln", "rnd")
+# when named here and to datapath logic otherwise, so that 15 of the first 30
+# and 5 of the 10 error detection faults are control faults.
+ODD_CONTROL_FIRST = ("aln", "rnd", "add_res", "bmul_res", "dmul_res")
 
 CONTROL_WORDS = re.compile(
     r"(valid|ready|busy|full|empty|flush|pending|done|trap|commit|alloc|head|tail|"
