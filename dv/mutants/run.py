@@ -166,6 +166,7 @@ def run_one(row, work, python, timeout):
         lines = check.stdout.strip().splitlines()
         verdict = lines[-1] if lines else ""
         failures = [line.split()[1] for line in lines if line.startswith("FAIL ")]
+        known = [line.split()[2] for line in lines if line.startswith("KNOWN FAILURE ")]
         ran = ran_tests(tree / results)
     shutil.rmtree(tree)
     # A filter that matches no test of the module is no kill.
@@ -177,6 +178,11 @@ def run_one(row, work, python, timeout):
         if failures and test:
             return "killed", f"{failures[0]} failed"
         return "killed", f"{failures[0]} failed, the module stopped there" if failures else verdict
+    # A failure listed in dv/known_failures.txt passes the results check, so
+    # it is no kill, and it is named apart from a survivor because the test
+    # may pass on the clean tree.
+    if known:
+        return "known failure", f"{known[0]} failed and is listed as a known failure, no kill"
     return "survived", verdict
 
 
