@@ -231,12 +231,23 @@ def run_row(args):
     return 0
 
 
+def known_failures():
+    path = ROOT / "dv" / "known_failures.txt"
+    if not path.exists():
+        return set()
+    return {text.split()[0] for text in path.read_text().splitlines()
+            if text.strip() and not text.startswith("#")}
+
+
 def candidates(row, times):
     """Tests that may kill a row, cheapest first by the times of a clean run.
 
     A top row takes every top-level test. A unit row takes the tests of its
     own module and of every unit bench whose sources hold the mutated file.
+    A test listed in dv/known_failures.txt is left out, because its failure
+    passes the results check.
     """
+    known = known_failures()
     kind, name, _ = split_test(row["test"])
     folders = [times / "top"] if kind == "top" else \
         [times / "units" / unit for unit in sorted(os.listdir(times / "units"))
@@ -247,8 +258,10 @@ def candidates(row, times):
         for results in sorted(folder.glob("*/results.xml")):
             tree = ElementTree.parse(results)
             for case in tree.iter("testcase"):
+                module = results.parent.name
+                if f"{module}.{case.get('name')}" in known:
+                    continue
                 if case.find("failure") is None and case.find("error") is None:
-                    module = results.parent.name
                     label = f"top/{module}" if kind == "top" else \
                         f"units/{folder.name}/{module}"
                     found.append((float(case.get("time", 0)),
