@@ -335,7 +335,8 @@ elab:
 # Units whose own tests pass run their rows of dv/mutants/mutants.tsv, each
 # applied to a copy of the tree. Every row is a job of its own, and the
 # summary fails on any row without a kill or a waiver.
-MUTANT_UNITS    ?= iss rf unp aln add rnd pak bmul dmul ddiv bdiv xcv dfma dsqrt
+MUTANT_UNITS    ?= iss rf unp aln add rnd pak bmul dmul ddiv bdiv xcv dfma dsqrt \
+                   iss_err rf_err res add_res bmul_res xcv_res dmul_res div_res
 MUTANT_TABLE    := dv/mutants/mutants.tsv
 MUTANT_DIR      := $(BUILD)/mutants
 MUTANT_TIMEOUT  ?= 1500
