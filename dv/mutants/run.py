@@ -300,7 +300,7 @@ def summary(args):
             verdict, detail = "waived", waivers[row["id"]]
         counts[verdict] = counts.get(verdict, 0) + 1
         failed |= verdict not in ("killed", "waived")
-        print(f"{row['id']}  {row['unit']:5} {row['kind']:8} {verdict:15} "
+        print(f"{row['id']}  {row['unit']:8} {row['kind']:8} {verdict:15} "
               f"{row['file']}:{row['line']}  {row['test']}  {detail}")
 
     text = ", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items()))
