@@ -166,6 +166,7 @@ def run_one(row, work, python, timeout):
         lines = check.stdout.strip().splitlines()
         verdict = lines[-1] if lines else ""
         failures = [line.split()[1] for line in lines if line.startswith("FAIL ")]
+        known = [line.split()[2] for line in lines if line.startswith("KNOWN FAILURE ")]
         ran = ran_tests(tree / results)
     shutil.rmtree(tree)
     # A filter that matches no test of the module is no kill.
@@ -177,6 +178,11 @@ def run_one(row, work, python, timeout):
         if failures and test:
             return "killed", f"{failures[0]} failed"
         return "killed", f"{failures[0]} failed, the module stopped there" if failures else verdict
+    # A failure listed in dv/known_failures.txt passes the results check, so
+    # it is no kill, and it is named apart from a survivor because the test
+    # may pass on the clean tree.
+    if known:
+        return "known failure", f"{known[0]} failed and is listed as a known failure, no kill"
     return "survived", verdict
 
 
@@ -225,12 +231,23 @@ def run_row(args):
     return 0
 
 
+def known_failures():
+    path = ROOT / "dv" / "known_failures.txt"
+    if not path.exists():
+        return set()
+    return {text.split()[0] for text in path.read_text().splitlines()
+            if text.strip() and not text.startswith("#")}
+
+
 def candidates(row, times):
     """Tests that may kill a row, cheapest first by the times of a clean run.
 
     A top row takes every top-level test. A unit row takes the tests of its
     own module and of every unit bench whose sources hold the mutated file.
+    A test listed in dv/known_failures.txt is left out, because its failure
+    passes the results check.
     """
+    known = known_failures()
     kind, name, _ = split_test(row["test"])
     folders = [times / "top"] if kind == "top" else \
         [times / "units" / unit for unit in sorted(os.listdir(times / "units"))
@@ -241,8 +258,10 @@ def candidates(row, times):
         for results in sorted(folder.glob("*/results.xml")):
             tree = ElementTree.parse(results)
             for case in tree.iter("testcase"):
+                module = results.parent.name
+                if f"{module}.{case.get('name')}" in known:
+                    continue
                 if case.find("failure") is None and case.find("error") is None:
-                    module = results.parent.name
                     label = f"top/{module}" if kind == "top" else \
                         f"units/{folder.name}/{module}"
                     found.append((float(case.get("time", 0)),
@@ -281,7 +300,7 @@ def summary(args):
             verdict, detail = "waived", waivers[row["id"]]
         counts[verdict] = counts.get(verdict, 0) + 1
         failed |= verdict not in ("killed", "waived")
-        print(f"{row['id']}  {row['unit']:5} {row['kind']:8} {verdict:15} "
+        print(f"{row['id']}  {row['unit']:8} {row['kind']:8} {verdict:15} "
               f"{row['file']}:{row['line']}  {row['test']}  {detail}")
 
     text = ", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items()))
