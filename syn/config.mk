@@ -42,6 +42,14 @@ ifneq ($(filter rdq_iss_is rdq_iss_cm,$(UNIT)),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
+# The multiples and the residue check of rdq_dmul have more port bits than
+# even every track of a die of their area can take, so their die is made
+# larger as well.
+ifneq ($(filter rdq_dmul_mult rdq_dmul_res,$(UNIT)),)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export CORE_UTILIZATION = 20
+endif
+
 # ----------------------------------------------------------------------------
 # Timing repair
 # ----------------------------------------------------------------------------
