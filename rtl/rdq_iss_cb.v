@@ -212,27 +212,31 @@ module rdq_iss_cb (
   // --------------------------------------------------------------------------
   // Entries
   // --------------------------------------------------------------------------
-  wire [           RDQ_CB_DEPTH-1:0] cb_valid;
-  wire [           RDQ_CB_DEPTH-1:0] cb_done;
+  wire [RDQ_CB_DEPTH-1:0] cb_valid;
+  wire [RDQ_CB_DEPTH-1:0] cb_done;
   wire [RDQ_CB_DEPTH*RDQ_DATA_W-1:0] cb_data_all;
   wire [RDQ_CB_DEPTH*RDQ_FLAG_W-1:0] cb_flags_all;
-  wire [ RDQ_CB_DEPTH*RDQ_TAG_W-1:0] cb_tag_all;
-  wire [ RDQ_CB_DEPTH*RDQ_REG_W-1:0] cb_dst_all;
-  wire [           RDQ_CB_DEPTH-1:0] cb_write_reg_all;
-  wire [           RDQ_CB_DEPTH-1:0] cb_host_result_all;
-  wire [           RDQ_CB_DEPTH-1:0] cb_ill_all;
-  wire [           RDQ_CB_DEPTH-1:0] cb_load_error_all;
-  wire [           RDQ_CB_DEPTH-1:0] cb_rdcr_all;
-  wire [           RDQ_CB_DEPTH-1:0] cb_wrcr_all;
-  wire [           RDQ_CB_DEPTH-1:0] cb_div_all;
-  wire [           RDQ_CB_DEPTH-1:0] cb_store_all;
-  wire [           RDQ_CB_DEPTH-1:0] cb_early_all;
-  wire [ RDQ_CB_DEPTH*RDQ_PAR_W-1:0] cb_par_all;
+  wire [RDQ_CB_DEPTH*RDQ_TAG_W-1:0] cb_tag_all;
+  wire [RDQ_CB_DEPTH*RDQ_REG_W-1:0] cb_dst_all;
+  wire [RDQ_CB_DEPTH-1:0] cb_write_reg_all;
+  wire [RDQ_CB_DEPTH-1:0] cb_host_result_all;
+  wire [RDQ_CB_DEPTH-1:0] cb_ill_all;
+  wire [RDQ_CB_DEPTH-1:0] cb_load_error_all;
+  wire [RDQ_CB_DEPTH-1:0] cb_rdcr_all;
+  wire [RDQ_CB_DEPTH-1:0] cb_wrcr_all;
+  wire [RDQ_CB_DEPTH-1:0] cb_div_all;
+  wire [RDQ_CB_DEPTH-1:0] cb_store_all;
+  wire [RDQ_CB_DEPTH-1:0] cb_early_all;
+  wire [RDQ_CB_DEPTH*RDQ_PAR_W-1:0] cb_par_all;
   wire [RDQ_CB_DEPTH*RDQ_PSRC_W-1:0] cb_psrc_all;
-  wire [ RDQ_CB_DEPTH*RDQ_CHK_W-1:0] cb_chk_all;
-  wire [           RDQ_CB_DEPTH-1:0] cb_error_all;
-  wire [           RDQ_CB_DEPTH-1:0] cb_par_trap_all;
-  wire [           RDQ_CB_DEPTH-1:0] cb_e1_all;
+  wire [RDQ_CB_DEPTH*RDQ_CHK_W-1:0] cb_chk_all;
+  wire [RDQ_CB_DEPTH-1:0] cb_error_all;
+  wire [RDQ_CB_DEPTH-1:0] cb_par_trap_all;
+  wire [RDQ_CB_DEPTH-1:0] cb_e1_all;
+
+  // Host words of the written result against their parity
+  wire cb_pipe_host_bad = (^cb_pipe_data[RDQ_WORD_W-1:0] != cb_pipe_par[0]) ||
+      (^cb_pipe_data[2*RDQ_WORD_W-1:RDQ_WORD_W] != cb_pipe_par[1]);
 
   genvar entry;
   generate
@@ -367,11 +371,28 @@ module rdq_iss_cb (
         end
       end
 
+      // Host words check
       // The words that leave in retire_host are checked against their
-      // parity at the head.
-      wire entry_fail = done_q && host_result_q &&
-          ((^data_q[RDQ_WORD_W-1:0] != par_q[0]) ||
-           (^data_q[2*RDQ_WORD_W-1:RDQ_WORD_W] != par_q[1]));
+      // parity every cycle and the result is registered, because the parity
+      // tree in front of the trap decision missed the clock. A write checks
+      // the incoming words, so a bad word is seen from the first cycle it is
+      // held, and only a flip in the commit cycle itself goes unseen.
+      reg host_bad_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          host_bad_q <= 1'b0;
+        end else if (pipe_hit) begin
+          host_bad_q <= cb_pipe_host_bad;
+        end else if (load_hit) begin
+          host_bad_q <= 1'b0;
+        end else begin
+          host_bad_q <= (^data_q[RDQ_WORD_W-1:0] != par_q[0]) ||
+              (^data_q[2*RDQ_WORD_W-1:RDQ_WORD_W] != par_q[1]);
+        end
+      end
+
+      wire entry_fail = done_q && host_result_q && host_bad_q;
       wire [RDQ_PSRC_W-1:0] psrc = {entry_fail, par_mask_q};
 
       assign cb_valid[entry]                            = valid_q;

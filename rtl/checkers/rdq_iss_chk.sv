@@ -249,13 +249,36 @@ module rdq_iss_chk (
     end
   endfunction
 
-  wire [ RDQ_DATA_W-1:0] chk_head_data = rdq_iss.u_cb.cb_data_all[cb_head*RDQ_DATA_W+:RDQ_DATA_W];
   wire [  RDQ_PAR_W-1:0] chk_head_par = rdq_iss.u_cb.cb_par_all[cb_head*RDQ_PAR_W+:RDQ_PAR_W];
   wire [CHK_PMASK_W-1:0] chk_head_pmask =
       rdq_iss.u_cb.cb_psrc_all[cb_head*RDQ_PSRC_W+RDQ_PSRC_S0+:CHK_PMASK_W];
   wire [  RDQ_CHK_W-1:0] chk_head_chk = rdq_iss.u_cb.cb_chk_all[cb_head*RDQ_CHK_W+:RDQ_CHK_W];
+  // The host words are judged on the values held at the end of the cycle
+  // before, or on the written values in the cycle after a result write.
+  logic [RDQ_CB_DEPTH-1:0] chk_host_bad_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_host_bad_q <= '0;
+    end else begin
+      for (int held = 0; held < RDQ_CB_DEPTH; held++) begin
+        if (cb_pipe_wb && int'(cb_pipe_index) == held && cb_valid[held]) begin
+          chk_host_bad_q[held] <= chk_parity(rdq_iss.u_cb.cb_pipe_data)[1:0] !=
+              rdq_iss.u_cb.cb_pipe_par[1:0];
+        end else if (rdq_iss.u_cb.ldq_wb_valid && int'(rdq_iss.u_cb.ldq_wb_index) == held &&
+                     cb_valid[held]) begin
+          chk_host_bad_q[held] <= 1'b0;
+        end else begin
+          chk_host_bad_q[held] <=
+              chk_parity(rdq_iss.u_cb.cb_data_all[held*RDQ_DATA_W+:RDQ_DATA_W])[1:0] !=
+              rdq_iss.u_cb.cb_par_all[held*RDQ_PAR_W+:2];
+        end
+      end
+    end
+  end
+
   wire chk_head_entry_bad = cb_done[cb_head] && rdq_iss.u_cb.cb_host_result_all[cb_head] &&
-      chk_parity(chk_head_data)[1:0] != chk_head_par[1:0];
+      chk_host_bad_q[cb_head];
   wire [RDQ_PSRC_W-1:0] chk_head_psrc = {chk_head_entry_bad, chk_head_pmask};
   wire chk_head_error = cb_valid[cb_head] && (chk_head_psrc != '0 || chk_head_chk != '0);
 
