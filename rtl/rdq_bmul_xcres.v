@@ -7,10 +7,12 @@ module rdq_bmul_xcres (
     iss_flush,
     xcres_d2b_start,
     xcres_coef_e2,
+    xcres_d2b_step,
     xcres_d2b_norm,
     xcres_d2b_value,
     xcres_b2d_start,
     xcres_y,
+    xcres_b2d_step,
     xcres_strip,
     xcres_bcd,
     xcres_done,
@@ -33,11 +35,13 @@ module rdq_bmul_xcres (
 
   input wire xcres_d2b_start;
   input wire [RDQ_COEF_W-1:0] xcres_coef_e2;
+  input wire xcres_d2b_step;
   input wire xcres_d2b_norm;
   input wire [XCRES_VAL_W-1:0] xcres_d2b_value;
 
   input wire xcres_b2d_start;
   input wire [RDQ_XCV_INT_W-1:0] xcres_y;
+  input wire xcres_b2d_step;
   input wire xcres_strip;
   input wire [RDQ_WIN_W-1:0] xcres_bcd;
 
@@ -46,47 +50,141 @@ module rdq_bmul_xcres (
   output reg xcres_fail_e6;
 
   // ===========================================================================
-  // Sources, captured when their converter starts
+  // Sources, by group, captured when their converter starts
   // ===========================================================================
-  wire [1:0] xcres_coef_mod3;
-  wire [1:0] xcres_y_mod3;
+  // The converters take the coefficient as a 2-digit top group and eight
+  // 4-digit groups, and y as an 8-bit top group and ten 11-bit groups.
+  // The group residues let the check follow the converter cycle by cycle.
+  localparam integer XCRES_DIG_BITS = 4;
+  localparam integer XCRES_COEF_TOP_W = 8;
+  localparam integer XCRES_COEF_GROUP_W = RDQ_XCV_D2B_DIG * XCRES_DIG_BITS;
+  localparam integer XCRES_COEF_GROUPS = RDQ_XCV_D2B_STEPS - 1;
+  localparam integer XCRES_Y_GROUP_W = RDQ_XCV_B2D_BITS;
+  localparam integer XCRES_Y_GROUPS = RDQ_XCV_B2D_STEPS - 1;
+  localparam integer XCRES_Y_TOP_W = RDQ_XCV_INT_W - XCRES_Y_GROUPS * XCRES_Y_GROUP_W;
+  localparam integer XCRES_QUEUE_W = 2 * XCRES_Y_GROUPS;
+
+  function [1:0] mod3_add;
+    input [1:0] a;
+    input [1:0] b;
+    reg [2:0] sum;
+    begin
+      sum = {1'b0, a} + {1'b0, b};
+      mod3_add = (sum >= 3'd3) ? sum[1:0] - 2'd3 : sum[1:0];
+    end
+  endfunction
+
+  function [1:0] mod3_neg;
+    input [1:0] a;
+    begin
+      mod3_neg = (a == 2'd0) ? 2'd0 : 2'd3 - a;
+    end
+  endfunction
+
+  wire [1:0] xcres_coef_top_mod3;
+  wire [2*XCRES_COEF_GROUPS-1:0] xcres_coef_groups_mod3;
+  wire [1:0] xcres_y_top_mod3;
+  wire [XCRES_QUEUE_W-1:0] xcres_y_groups_mod3;
 
   rdq_res #(
-      .WIDTH (RDQ_COEF_W),
+      .WIDTH (XCRES_COEF_TOP_W),
       .SIGNED(0)
-  ) u_coef (
+  ) u_coef_top (
       .res_dec  (1'b1),
-      .res_value(xcres_coef_e2),
+      .res_value(xcres_coef_e2[RDQ_COEF_W-1-:XCRES_COEF_TOP_W]),
       .res_out  (),
-      .res_mod3 (xcres_coef_mod3)
+      .res_mod3 (xcres_coef_top_mod3)
   );
 
   rdq_res #(
-      .WIDTH (RDQ_XCV_INT_W),
+      .WIDTH (XCRES_Y_TOP_W),
       .SIGNED(0)
-  ) u_y (
+  ) u_y_top (
       .res_dec  (1'b0),
-      .res_value(xcres_y),
+      .res_value(xcres_y[RDQ_XCV_INT_W-1-:XCRES_Y_TOP_W]),
       .res_out  (),
-      .res_mod3 (xcres_y_mod3)
+      .res_mod3 (xcres_y_top_mod3)
   );
 
-  reg [1:0] xcres_source;
+  genvar group;
+
+  generate
+    for (group = 0; group < XCRES_COEF_GROUPS; group = group + 1) begin : g_coef
+      rdq_res #(
+          .WIDTH (XCRES_COEF_GROUP_W),
+          .SIGNED(0)
+      ) u_group (
+          .res_dec  (1'b1),
+          .res_value(xcres_coef_e2[group*XCRES_COEF_GROUP_W+:XCRES_COEF_GROUP_W]),
+          .res_out  (),
+          .res_mod3 (xcres_coef_groups_mod3[2*group+:2])
+      );
+    end
+
+    for (group = 0; group < XCRES_Y_GROUPS; group = group + 1) begin : g_y
+      rdq_res #(
+          .WIDTH (XCRES_Y_GROUP_W),
+          .SIGNED(0)
+      ) u_group (
+          .res_dec  (1'b0),
+          .res_value(xcres_y[group*XCRES_Y_GROUP_W+:XCRES_Y_GROUP_W]),
+          .res_out  (),
+          .res_mod3 (xcres_y_groups_mod3[2*group+:2])
+      );
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Expected residue of the converter's value
+  // ---------------------------------------------------------------------------
+  // The queue holds the residues of the groups still to come, the next at
+  // the top. A step of decimal to binary is value x 10^4 + group, which is
+  // value + group modulo 3, and one of binary to decimal is
+  // value x 2^11 + group, which is group - value.
+  reg [XCRES_QUEUE_W-1:0] xcres_queue;
+  reg [1:0] xcres_expect;
+  reg xcres_b2d;
+  reg xcres_first;
+
+  wire [1:0] xcres_next_group = xcres_queue[XCRES_QUEUE_W-1-:2];
 
   always @(posedge clk) begin
     if (xcres_d2b_start) begin
-      xcres_source <= xcres_coef_mod3;
+      xcres_queue  <= {xcres_coef_groups_mod3, {(XCRES_QUEUE_W - 2 * XCRES_COEF_GROUPS) {1'b0}}};
+      xcres_expect <= xcres_coef_top_mod3;
+      xcres_b2d    <= 1'b0;
     end else if (xcres_b2d_start) begin
-      xcres_source <= xcres_y_mod3;
+      xcres_queue  <= xcres_y_groups_mod3;
+      xcres_expect <= xcres_y_top_mod3;
+      xcres_b2d    <= 1'b1;
+    end else if (xcres_d2b_step) begin
+      xcres_queue  <= {xcres_queue[XCRES_QUEUE_W-3:0], 2'b00};
+      xcres_expect <= mod3_add(xcres_expect, xcres_next_group);
+    end else if (xcres_b2d_step) begin
+      xcres_queue  <= {xcres_queue[XCRES_QUEUE_W-3:0], 2'b00};
+      xcres_expect <= mod3_add(xcres_next_group, mod3_neg(xcres_expect));
     end
   end
 
   // ===========================================================================
-  // Results, when their converter has finished
+  // Stage 1: converter residue, every cycle the converter holds data
   // ===========================================================================
-  // The coefficient's integer is complete in the normalize cycle, the BCD
-  // of y in the strip cycle. Both stay in their flops until the next
-  // conversion.
+  // Checking each cycle, and not only the finished value, is needed because
+  // a flipped high bit can be carried out of the top of either converter
+  // by the later steps. The dropped multiple of 2^113 or 10^36 is not 0
+  // modulo 3 and can cancel the flip. The BCD of y is also read in the
+  // hand-over cycle, as the window is taken from it then.
+  wire xcres_d2b_live = xcres_d2b_step | xcres_d2b_norm;
+  wire xcres_b2d_live = xcres_b2d_step | xcres_strip | (xcres_done & xcres_b2d);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xcres_first <= 1'b0;
+    end else begin
+      xcres_first <= xcres_d2b_start | xcres_b2d_start;
+    end
+  end
+
   wire [1:0] xcres_value_mod3;
   wire [1:0] xcres_bcd_mod3;
 
@@ -111,13 +209,15 @@ module rdq_bmul_xcres (
   );
 
   reg [1:0] xcres_result;
+  reg [1:0] xcres_source;
+  reg xcres_s1_first;
   reg xcres_s1_live;
 
   always @(posedge clk) begin
-    if (xcres_d2b_norm) begin
-      xcres_result <= xcres_value_mod3;
-    end else if (xcres_strip) begin
-      xcres_result <= xcres_bcd_mod3;
+    if (xcres_d2b_live | xcres_b2d_live) begin
+      xcres_result   <= xcres_b2d_live ? xcres_bcd_mod3 : xcres_value_mod3;
+      xcres_source   <= xcres_expect;
+      xcres_s1_first <= xcres_first;
     end
   end
 
@@ -125,18 +225,20 @@ module rdq_bmul_xcres (
     if (!rst_n) begin
       xcres_s1_live <= 1'b0;
     end else begin
-      xcres_s1_live <= (xcres_d2b_norm | xcres_strip) & ~iss_flush;
+      xcres_s1_live <= (xcres_d2b_live | xcres_b2d_live) & ~iss_flush;
     end
   end
 
   // ===========================================================================
-  // Compare, held until the hand-over
+  // Stage 2: compare, gathered until the hand-over
   // ===========================================================================
+  // The first compare of a conversion overwrites, so the result of the
+  // conversion before it stays until its own report two cycles after done.
   reg xcres_bad;
 
   always @(posedge clk) begin
     if (xcres_s1_live) begin
-      xcres_bad <= xcres_result != xcres_source;
+      xcres_bad <= (xcres_result != xcres_source) | (xcres_bad & ~xcres_s1_first);
     end
   end
 

@@ -139,12 +139,17 @@ D2B = "u_bmul.u_xcv.u_xd2b"
 B2D = "u_bmul.u_xcv.u_dec.u_xb2d"
 
 # Decimal to binary converts in cycles 1 to 8 and normalizes in 9, binary to
-# decimal converts y in cycles 27 to 37, and its strip cycle 38 reads the BCD
+# decimal converts y in cycles 27 to 37, its strip cycle 38 reads the BCD
+# and the hand-over in 39 takes the window from it. A high bit of the value
+# flipped early is carried out of the top by the later steps.
 D2B_FLIPS = [(f"{D2B}.xd2b_value", 0, 3), (f"{D2B}.xd2b_value", 100, 9),
+             (f"{D2B}.xd2b_value", 66, 5), (f"{D2B}.xd2b_value", 112, 1),
+             (f"{D2B}.xd2b_value", 90, 3), (f"{D2B}.xd2b_digits", 127, 1),
              (f"{D2B}.xd2b_digits", 120, 2), (f"{D2B}.xd2b_digits", 120, 8)]
 B2D_FLIPS = [(f"{B2D}.xb2d_bcd", 0, 29), (f"{B2D}.xb2d_bcd", 100, 35),
-             (f"{B2D}.xb2d_bcd", 57, 38), (f"{B2D}.xb2d_rest", 98, 28),
-             (f"{B2D}.xb2d_rest", 100, 37)]
+             (f"{B2D}.xb2d_bcd", 57, 38), (f"{B2D}.xb2d_bcd", 57, 39),
+             (f"{B2D}.xb2d_bcd", 131, 30), (f"{B2D}.xb2d_bcd", 143, 28),
+             (f"{B2D}.xb2d_rest", 98, 28), (f"{B2D}.xb2d_rest", 100, 37)]
 
 
 @cocotb.test()
