@@ -354,10 +354,12 @@ module rdq_bmul_cvt (
       .cres_neg_e2   (cvt_int_neg_e2),
       .cres_host_e2  (cvt_host_e2),
       .cres_digits_e2(cvt_int_digits_e2),
+      .cres_step     (cvt_step),
       .cres_done     (cvt_done),
       .cres_to_dec   (cvt_to_dec),
       .cres_bcd      (cvt_bcd),
       .cres_acc      (cvt_acc),
+      .cres_mag      (cvt_mag),
       .cres_fail_e6  (cvt_chk_e6)
   );
 

@@ -364,6 +364,17 @@ async def test_res_inject_int_cvt(dut):
         op = to_integer(rng, rng.randrange(10 ** 30, 10 ** 33), -10)
         ops.append(injected(op, path, bit, cycle, chk=BCVT_BIT))
         ops.append(to_integer(rng, rng.randrange(10 ** 20), -3))
+    # Flips that the later steps carry out of the top of acc or that the add
+    # of 3 wraps in a digit, which cancel modulo 3 in the finished result
+    # for these operands, so only a check of every cycle finds them
+    for path, bit, cycle in ((f"{CVT}.cvt_bcd", 77, 1), (f"{CVT}.cvt_bcd", 2, 3)):
+        op = dict(to_decimal(rng, 0x6123456789ABCDEF), text="cvt to decimal, carried flip")
+        ops.append(injected(op, path, bit, cycle, chk=BCVT_BIT))
+        ops.append(dict(to_decimal(rng, rng.getrandbits(64)), expect=None))
+    for path, bit, cycle in ((f"{CVT}.cvt_acc", 1, 1), (f"{CVT}.cvt_acc", 20, 2)):
+        op = to_integer(rng, 1234567890123456789, 0)
+        ops.append(injected(op, path, bit, cycle, chk=BCVT_BIT))
+        ops.append(to_integer(rng, rng.randrange(10 ** 18), -3))
     for op in ops:
         if op.get("expect", 0) is None:
             outcome = execute(op["opcode"], op["fmt"], op["rm"], op["a"], host=op.get("host", 0))
