@@ -171,23 +171,39 @@ is registered a second time in ``u_fma.u_fres`` (``fres_carry0_copy``,
 ==========================
 
 Each converter's BCD and binary forms of one value must agree modulo 3. The
-table below lists the pairs.
+check follows the converter in every cycle in which it holds the
+operation's data, and not only the finished value, because a flip in a high
+bit is carried out of the top of the register by the later steps. The
+dropped multiple of 2^113, 2^67 or 10^36 is not 0 modulo 3 and can cancel
+the flip, and a flipped BCD digit of 13 or more wraps in the add of 3 of
+the integer converter with the same effect. The table below lists the
+relations, in which s counts the steps done.
 
-=======================  =========================================  ======================================
-Conversion               Source, captured                           Result, checked
-=======================  =========================================  ======================================
-``CVTSF``, ``CVTUF``     magnitude of ``iss_host_e2`` (64 bits,     ``u_cvt.cvt_bcd`` (20 digits), cycle 7
-                         2^64 - host when negative), E2
-``CVTFS``, ``CVTFU``     integer digits of the shifted coefficient  ``u_cvt.cvt_acc`` (67 bits), cycle 7
-                         (20 digits), E2
-decimal to binary        coefficient (34 digits), E2                ``u_xcv.u_xd2b.xd2b_value``
-                                                                    (113 bits), normalize cycle 9
-binary to decimal        ``u_xcv.u_prod.prod_y`` (118 bits),        ``u_xcv.u_dec.u_xb2d.xb2d_bcd``
-                         converter start cycle 27                   (36 digits), strip cycle 38
-=======================  =========================================  ======================================
+=======================  ==================================  ====================================
+Conversion               Source, captured                    Relation checked each cycle
+=======================  ==================================  ====================================
+``CVTSF``, ``CVTUF``     magnitude y of ``iss_host_e2``      r(``cvt_mag``) - r(``cvt_bcd``)
+                         (2^64 - host when negative), E2     = (-1)^s r(y)
+``CVTFS``, ``CVTFU``     integer digits of the shifted       r(``cvt_acc``) + r(``cvt_bcd``)
+                         coefficient (20 digits), E2         = r(digits)
+decimal to binary        coefficient, as a 2-digit group     r(``xd2b_value``) = sum of the
+                         and eight 4-digit groups, E2        groups taken so far
+binary to decimal        ``u_prod.prod_y``, as an 8-bit      r(``xb2d_bcd``) = e, with e the
+                         group and ten 11-bit groups,        top group and then g - e for each
+                         converter start cycle 27            group g taken
+=======================  ==================================  ====================================
 
-The converters are exact for any digit values, and 2^64 is 1 modulo 3, so no
-fault-free conversion fails.
+The relations follow from 10^4 = 1 and 2^11 = -1 modulo 3. ``cvt_mag``
+holds the magnitude bits not yet taken, moved up by 11s bits, and
+``cvt_bcd`` of ``CVTFS`` the digits not yet taken. The converters are exact
+for any digit values in a fault-free operation, and 2^64 is 1 modulo 3, so
+no fault-free conversion fails. A flip is seen in the cycle it is made, or,
+for ``xd2b_digits`` and ``xb2d_rest``, in the cycle after its group is
+taken, before any later step can carry it out.
+
+The first compare of a conversion overwrites the gathered result and each
+later one adds to it, so the result of the conversion before it is kept
+until its own report.
 
 5  Check Cycles
 ===============
@@ -195,18 +211,18 @@ fault-free conversion fails.
 Cycles are counted from the operation's E2 cycle. The table below gives the
 cycle in which each stage of each check runs.
 
-==============================  ==========  =======  ========  ===============
-Operation and check             Residues    Compare  E4 valid  ``bmul_chk_e6``
-==============================  ==========  =======  ========  ===============
-``MUL``, ``BMUL``               7           8        7         9
-``FMA``, ``BMUL``               7           8        10        12
-``FMA``, ``BFMA``               7 and 9     10       10        12
-integer conversion, ``BCVT``    7           8        7         9
-to binary, ``BMUL``             34          35       36        38
-to binary, ``BCVT``             9           10       36        38
-to decimal, ``BMUL``            26          27       40        42
-to decimal, ``BCVT``            38          39       40        42
-==============================  ==========  =======  ========  ===============
+==============================  ==========  ========  ========  ===============
+Operation and check             Residues    Compare   E4 valid  ``bmul_chk_e6``
+==============================  ==========  ========  ========  ===============
+``MUL``, ``BMUL``               7           8         7         9
+``FMA``, ``BMUL``               7           8         10        12
+``FMA``, ``BFMA``               7 and 9     10        10        12
+integer conversion, ``BCVT``    1 to 7      2 to 8    7         9
+to binary, ``BMUL``             34          35        36        38
+to binary, ``BCVT``             1 to 9      2 to 10   36        38
+to decimal, ``BMUL``            26          27        40        42
+to decimal, ``BCVT``            28 to 39    29 to 40  40        42
+==============================  ==========  ========  ========  ===============
 
 A conversion's results wait in ``xres_bad`` and ``xcres_bad`` until two
 cycles after its hand-over strobe.
@@ -252,17 +268,19 @@ Flop                                        Bits   Check  Cycles held
 ``u_bmul.u_cvt.cvt_acc``                    67     BCVT   1 to 7
 ``u_bmul.u_xcv.u_xd2b.xd2b_value``          113    BCVT   DB 1 to 9
 ``u_bmul.u_xcv.u_xd2b.xd2b_digits``         128    BCVT   DB 1 to 8
-``u_bmul.u_xcv.u_dec.u_xb2d.xb2d_bcd``      144    BCVT   BD 28 to 38
+``u_bmul.u_xcv.u_dec.u_xb2d.xb2d_bcd``      144    BCVT   BD 28 to 39
 ``u_bmul.u_xcv.u_dec.u_xb2d.xb2d_rest``     110    BCVT   BD 28 to 37
 ==========================================  =====  =====  ===================
 
-These are 3,606 flops. A flip in one of the checks' own 275 flops can raise
-a bit, but as a single fault it cannot hide a datapath error.
+These are 3,606 flops. A flip in one of the checks' own 305 flops can raise
+a bit, but as a single fault it cannot hide a datapath error. The integer
+converters' flops are read once more in cycle 7, after the window was taken
+in cycle 6, so a flip then raises ``BCVT`` although the result is right.
 
 7  Uncovered Flops
 ==================
 
-The registers of ``rdq_bmul`` and its submodules hold 6,140 flops, of which
+The registers of ``rdq_bmul`` and its submodules hold 6,170 flops, of which
 2,259 are not covered. They are listed in the table below.
 
 ==========================================  =====  ===========================
@@ -299,6 +317,9 @@ and ``test_bmul_res`` in ``dv/units/bmul``, and the five modules of
 (``test_bmul_res``, ``test_xcv_res``) flip one bit of a covered flop with a
 cocotb deposit in a given cycle, run without their E8 comparison, and require
 exactly the expected bits at the operation's E6 cycle and 0 everywhere else.
+Their converter flips include high bits flipped in early steps, which the
+later steps carry out of the register, and the BCD of y in its hand-over
+cycle.
 The table below gives the expected bits.
 
 =================================  =============================================
@@ -320,7 +341,8 @@ flushed operation, any flop        none
 =========
 
 * A flip of ``fma_f1_cfield``, ``prod_y`` or ``xd2b_sig`` in the one cycle in
-  which the datapath and the check read it together is not detected.
+  which the datapath and the check read it together is not detected. For
+  ``prod_y`` this is cycle 27 and for ``xd2b_sig`` cycle 10.
 * A fold flop that the selected sum does not read (``fma_f2_low1`` of an
   addition, for example) is not checked, and its flip changes no result.
 * ``BMUL`` does not judge a decimal integer conversion, whose result does not
