@@ -1373,23 +1373,39 @@ registered a second time in ``u_fma.u_fres`` (``fres_carry0_copy``,
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each converter's BCD and binary forms of one value must agree modulo 3. The
-pairs are listed below, with cycles counted from E2.
+check follows the converter in every cycle in which it holds the operation's
+data, and not only the finished value, because a flip in a high bit is
+carried out of the top of the register by the later steps. The dropped
+multiple of 2^113, 2^67 or 10^36 is not 0 modulo 3 and can cancel the flip,
+and a flipped BCD digit of 13 or more wraps in the add of 3 of the integer
+converter with the same effect. The relations are listed below, with cycles
+counted from E2 and s the number of steps done.
 
-====================  ==========================================  ========================================
-Conversion            Source, captured                            Result, checked
-====================  ==========================================  ========================================
-``CVTSF``, ``CVTUF``  magnitude of ``iss_host_e2`` (64 bits,      ``u_cvt.cvt_bcd`` (20 digits), cycle 7
-                      2^64 - host when negative), E2
-``CVTFS``, ``CVTFU``  integer digits of the shifted coefficient   ``u_cvt.cvt_acc`` (67 bits), cycle 7
-                      (20 digits), E2
-decimal to binary     coefficient (34 digits), E2                 ``u_xcv.u_xd2b.xd2b_value`` (113 bits),
-                                                                  normalize cycle 9
-binary to decimal     ``u_xcv.u_prod.prod_y`` (118 bits),         ``u_xcv.u_dec.u_xb2d.xb2d_bcd``
-                      converter start, cycle 27                   (36 digits), strip cycle 38
-====================  ==========================================  ========================================
+====================  ====================================  ======================================
+Conversion            Source, captured                      Relation checked each cycle
+====================  ====================================  ======================================
+``CVTSF``, ``CVTUF``  magnitude y of ``iss_host_e2``        r(``cvt_mag``) - r(``cvt_bcd``)
+                      (2^64 - host when negative), E2       = (-1)^s r(y), cycles 1 to 7
+``CVTFS``, ``CVTFU``  integer digits of the shifted         r(``cvt_acc``) + r(``cvt_bcd``)
+                      coefficient (20 digits), E2           = r(digits), cycles 1 to 7
+decimal to binary     coefficient, as a 2-digit group and   r(``xd2b_value``) = sum of the groups
+                      eight 4-digit groups, E2              taken so far, cycles 1 to 9
+binary to decimal     ``u_prod.prod_y``, as an 8-bit group  r(``xb2d_bcd``) = e, with e the top
+                      and ten 11-bit groups, cycle 27       group and then g - e for each group g
+                                                            taken, cycles 28 to 39
+====================  ====================================  ======================================
 
-The converters are exact for any digit values, and 2^64 is 1 modulo 3, so no
-fault-free conversion fails.
+The relations follow from 10^4 = 1 and 2^11 = -1 modulo 3. ``cvt_mag`` holds
+the magnitude bits not yet taken, moved up by 11s bits, and ``cvt_bcd`` of
+``CVTFS`` the digits not yet taken. The converters are exact for any digit
+values in a fault-free operation, and 2^64 is 1 modulo 3, so no fault-free
+conversion fails. A flip is seen in the cycle it is made, or, for
+``xd2b_digits`` and ``xb2d_rest``, in the cycle after its group is taken,
+before any later step can carry it out. The first compare of a conversion
+overwrites the gathered result and each later one adds to it, so the result
+of the conversion before it is kept until its own report. The integer
+converters' flops are read once more in cycle 7, after the window was taken
+in cycle 6, so a flip then raises ``BCVT`` although the result is right.
 
 10.4.5  Check cycles
 ~~~~~~~~~~~~~~~~~~~~
@@ -1398,18 +1414,18 @@ The cycles of each stage of each check are listed below, counted from the
 operation's E2 cycle. A conversion's results wait in ``xres_bad`` and
 ``xcres_bad`` until two cycles after its hand-over strobe.
 
-==============================  ==========  =======  ========  ===============
-Operation and check             Residues    Compare  E4 valid  ``bmul_chk_e6``
-==============================  ==========  =======  ========  ===============
-``MUL``, ``BMUL``               7           8        7         9
-``FMA``, ``BMUL``               7           8        10        12
-``FMA``, ``BFMA``               7 and 9     10       10        12
-integer conversion, ``BCVT``    7           8        7         9
-to binary, ``BMUL``             34          35       36        38
-to binary, ``BCVT``             9           10       36        38
-to decimal, ``BMUL``            26          27       40        42
-to decimal, ``BCVT``            38          39       40        42
-==============================  ==========  =======  ========  ===============
+==============================  ==========  ========  ========  ===============
+Operation and check             Residues    Compare   E4 valid  ``bmul_chk_e6``
+==============================  ==========  ========  ========  ===============
+``MUL``, ``BMUL``               7           8         7         9
+``FMA``, ``BMUL``               7           8         10        12
+``FMA``, ``BFMA``               7 and 9     10        10        12
+integer conversion, ``BCVT``    1 to 7      2 to 8    7         9
+to binary, ``BMUL``             34          35        36        38
+to binary, ``BCVT``             1 to 9      2 to 10   36        38
+to decimal, ``BMUL``            26          27        40        42
+to decimal, ``BCVT``            28 to 39    29 to 40  40        42
+==============================  ==========  ========  ========  ===============
 
 10.4.6  Covered and uncovered flops
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1452,11 +1468,11 @@ Flop                                        Bits   Check  Cycles held
 ``u_bmul.u_cvt.cvt_acc``                    67     BCVT   1 to 7
 ``u_bmul.u_xcv.u_xd2b.xd2b_value``          113    BCVT   DB 1 to 9
 ``u_bmul.u_xcv.u_xd2b.xd2b_digits``         128    BCVT   DB 1 to 8
-``u_bmul.u_xcv.u_dec.u_xb2d.xb2d_bcd``      144    BCVT   BD 28 to 38
+``u_bmul.u_xcv.u_dec.u_xb2d.xb2d_bcd``      144    BCVT   BD 28 to 39
 ``u_bmul.u_xcv.u_dec.u_xb2d.xb2d_rest``     110    BCVT   BD 28 to 37
 ==========================================  =====  =====  ===================
 
-These are 3,606 flops. A flip in one of the checks' own 275 flops can raise a
+These are 3,606 flops. A flip in one of the checks' own 305 flops can raise a
 bit, but as a single fault it cannot hide a datapath error. The 2,259 flops
 that are not covered are listed below.
 
@@ -1941,14 +1957,14 @@ Unit                               Residue  Parity  Checks  Neither  Total
 ``rdq_iss``                              0   3,438     241    6,806  10,485
 ``rdq_rf``                               0   5,544       0    1,297   6,841
 ``rdq_add``                            759       0     249      551   1,559
-``rdq_bmul``                         3,606       0     275    2,259   6,140
+``rdq_bmul``                         3,606       0     305    2,259   6,170
 ``rdq_dmul``                         3,782       0     263    2,881   6,926
 ``rdq_div``                          2,595       0      98    1,099   3,792
 ``rdq_unp`` (three instances)            0       0       0      879     879
 ``rdq_aln``                              0       0       0      908     908
 ``rdq_rnd``                              0       0       0      864     864
 ``rdq_rst_sync``                         0       0       0        2       2
-all                                 10,742   8,982   1,126   17,546  38,396
+all                                 10,742   8,982   1,156   17,546  38,426
 =================================  =======  ======  ======  =======  ======
 
 The operand unpack, the aligner, the rounder and the pack hold no check,
