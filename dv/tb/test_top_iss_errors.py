@@ -352,20 +352,24 @@ def release(bench):
 
 @cocotb.test()
 async def test_entry_parity(dut):
-    """The words of retire_host are checked at the head: a bad word 0 traps
-    with PAR and mask ENTRY, a bad word 2 is not checked."""
+    """The words of retire_host are checked while the entry waits: a bad
+    word 0 traps with PAR and mask ENTRY, a bad word 2 is not checked. The
+    check is registered, so each compare waits behind an older decimal128
+    multiply and its parity is damaged once its result is written."""
     bench = await open_bench(dut)
     await setup(bench)
     # Equal operands compare EQ, code 0, whose words all have parity 0
+    bench.post(Op(OP.MUL, FMT.D128, src0=4, src1=5, dst=20))
     tag = bench.post(Op(OP.CMPQ, FMT.D64, src0=1, src1=1))
-    bench.at_stage(tag, 1, force_entry("par_q", 0b0001))
+    bench.at_stage(tag, 10, force_entry("par_q", 0b0001))
     report = await bench.report_of(tag)
     release(bench)
     expect_error(report, CAUSE.PAR, PSRC_ENTRY)
     await younger_discarded(bench, tag)
 
+    bench.post(Op(OP.MUL, FMT.D128, src0=4, src1=5, dst=20))
     tag = bench.post(Op(OP.CMPQ, FMT.D64, src0=1, src1=1))
-    bench.at_stage(tag, 1, force_entry("par_q", 0b0100))
+    bench.at_stage(tag, 10, force_entry("par_q", 0b0100))
     report = await bench.report_of(tag)
     release(bench)
     assert not report.trap and report.host == 0, f"unchecked word 2 changed the report: {report}"
