@@ -81,6 +81,7 @@ module rdq_cov_chk (
     retire_ready,
     retire_trap,
     retire_cause,
+    retire_host,
     mreq_valid,
     mreq_ready,
     mreq_write,
@@ -159,6 +160,9 @@ module rdq_cov_chk (
     cb_tail,
     cb_head,
     cb_full,
+    div_error,
+    store_error,
+    trap_pending,
     xcv_done,
     xcv_run_zeros,
     xcv_run_ones,
@@ -210,6 +214,7 @@ module rdq_cov_chk (
   input logic retire_ready;
   input logic retire_trap;
   input logic [RDQ_CAUSE_W-1:0] retire_cause;
+  input logic [RDQ_HOST_W-1:0] retire_host;
   input logic mreq_valid;
   input logic mreq_ready;
   input logic mreq_write;
@@ -296,6 +301,11 @@ module rdq_cov_chk (
   input logic [RDQ_CB_IDX_W-1:0] cb_tail;
   input logic [RDQ_CB_IDX_W-1:0] cb_head;
   input logic cb_full;
+
+  // Deferred errors and the outstanding trap
+  input logic div_error;
+  input logic store_error;
+  input logic trap_pending;
 
   // Radix conversion datapath, valid with xcv_done
   input logic xcv_done;
@@ -1064,6 +1074,8 @@ module rdq_cov_chk (
       bins nx = {RDQ_CAUSE_NX};
       bins ill = {RDQ_CAUSE_ILL};
       bins lderr = {RDQ_CAUSE_LDERR};
+      bins chk = {RDQ_CAUSE_CHK};
+      bins par = {RDQ_CAUSE_PAR};
     }
     `RDQ_COV_HIT(load_outstanding, trap_take && loads_out)
     `RDQ_COV_HIT(store_waiting, trap_take && store_waiting)
@@ -1079,6 +1091,32 @@ module rdq_cov_chk (
     `RDQ_COV_HIT(stage_e6, trap_take && valid_e6)
     `RDQ_COV_HIT(stage_e7, trap_take && valid_e7)
     `RDQ_COV_HIT(stage_e8, trap_take && valid_e8)
+  endgroup
+
+  // ==========================================================================
+  // Detected errors
+  // ==========================================================================
+  wire chk_report = trap_report && retire_cause == RDQ_CAUSE_CHK;
+  wire par_report = trap_report && retire_cause == RDQ_CAUSE_PAR;
+  wire defer_take = rst_n && (div_error || store_error);
+
+  covergroup cg_error @(posedge clk);
+    `RDQ_COV_HIT(chk_add, chk_report && retire_host[RDQ_CHK_ADD])
+    `RDQ_COV_HIT(chk_bmul, chk_report && retire_host[RDQ_CHK_BMUL])
+    `RDQ_COV_HIT(chk_bfma, chk_report && retire_host[RDQ_CHK_BFMA])
+    `RDQ_COV_HIT(chk_bcvt, chk_report && retire_host[RDQ_CHK_BCVT])
+    `RDQ_COV_HIT(chk_dmul, chk_report && retire_host[RDQ_CHK_DMUL])
+    `RDQ_COV_HIT(chk_dfma, chk_report && retire_host[RDQ_CHK_DFMA])
+    `RDQ_COV_HIT(chk_ddiv, chk_report && retire_host[RDQ_CHK_DDIV])
+    `RDQ_COV_HIT(chk_bdiv, chk_report && retire_host[RDQ_CHK_BDIV])
+    `RDQ_COV_HIT(chk_store, chk_report && retire_host[RDQ_CHK_STORE])
+    `RDQ_COV_HIT(par_s0, par_report && retire_host[RDQ_PSRC_S0])
+    `RDQ_COV_HIT(par_s1, par_report && retire_host[RDQ_PSRC_S1])
+    `RDQ_COV_HIT(par_s2, par_report && retire_host[RDQ_PSRC_S2])
+    `RDQ_COV_HIT(par_entry, par_report && retire_host[RDQ_PSRC_ENTRY])
+    `RDQ_COV_HIT(defer_divide, rst_n && div_error)
+    `RDQ_COV_HIT(defer_store, rst_n && store_error)
+    `RDQ_COV_HIT(defer_outstanding, defer_take && trap_pending)
   endgroup
 
   // ==========================================================================
@@ -1319,6 +1357,7 @@ module rdq_cov_chk (
   cg_fma u_cg_fma = new;
   cg_queues u_cg_queues = new;
   cg_trap u_cg_trap = new;
+  cg_error u_cg_error = new;
   cg_early u_cg_early = new;
   cg_reset u_cg_reset = new;
   cg_xcv u_cg_xcv = new;
