@@ -27,6 +27,13 @@ COV_PARALLEL ?= $(if $(filter -j%,$(MAKEFLAGS)),,-j$(or $(JOBS),2))
 # net public, takes. COV_PUBLIC=--public-flat-rw gives that default back.
 COV_PUBLIC   ?= dv/coverage_top.vlt
 
+# Injection targets
+# The fault tests deposit into and force internal flops and nets, so their
+# build also makes those public (dv/coverage_fault.vlt) and defines
+# RDQ_FAULT_RUN, which turns off the checkers' datapath assertions that an
+# injected fault fires. The other tests keep the build without either.
+COV_FAULT_PUBLIC ?= dv/coverage_fault.vlt
+
 # C++ compile
 # The model is compiled with -O1 rather than Verilator's -Os. The top then
 # compiles in about a quarter less CPU time and runs about a tenth slower,
@@ -41,6 +48,7 @@ COV_FLAGS    := --coverage-line --assert --x-assign unique --x-initial unique \
 # only by coverage-toggle, in a build of its own.
 COV_TOP_FLAGS := $(COV_FLAGS) --coverage-user $(if $(filter 0,$(COV_TOGGLE)),,--coverage-toggle) \
                  $(COV_PUBLIC)
+COV_FAULT_FLAGS := $(COV_TOP_FLAGS) $(COV_FAULT_PUBLIC) +define+RDQ_FAULT_RUN
 COV_UNIT_FLAGS := $(COV_FLAGS) --public-flat-rw
 COV_MAKEFILE := $(firstword $(MAKEFILE_LIST))
 COV_RUN      := timeout --kill-after=30 $(COV_TIMEOUT) $(COV_PYTHON) dv/cov_run.py
@@ -52,16 +60,19 @@ cov_srcs_of  = $(foreach word,$(filter-out -f,$(1)),$(word) \
 COV_TOP_SRCS := $(call cov_rtl_of,$(COV_TOP_LIST)) $(call cov_rtl_of,$(COV_CHK_LIST)) \
                 $(wildcard $(COV_INCLUDE)/*.vh)
 COV_DEPS     := dv/coverage.mk dv/coverage.vlt dv/coverage_top.vlt dv/cov_run.py
+COV_FAULT_DEPS := $(COV_DEPS) $(filter %.vlt,$(COV_FAULT_PUBLIC))
 COV_EXCLUSIONS := dv/cover_exclusions.txt
 
 # ----------------------------------------------------------------------------
-# Top-level build and tests
+# Top-level builds and tests
 # ----------------------------------------------------------------------------
-# The fault tests write internal flops, which this build does not make
-# public, and need the checkers' fault define, so they run in the simulator
-# alone.
-COV_TOP_TESTS   := $(filter-out $(FAULT_TESTS),$(patsubst dv/tb/%.py,%,$(wildcard dv/tb/test_*.py)))
-COV_TOP_RESULTS := $(foreach test,$(COV_TOP_TESTS),$(COV_BUILD)/top/$(test)/results.xml)
+# The fault tests run on a build of their own, and their coverage is merged
+# with that of the other tests into the top-level figure.
+COV_ALL_TESTS     := $(patsubst dv/tb/%.py,%,$(wildcard dv/tb/test_*.py))
+COV_FAULT_TESTS   := $(filter $(FAULT_TESTS),$(COV_ALL_TESTS))
+COV_TOP_TESTS     := $(filter-out $(COV_FAULT_TESTS),$(COV_ALL_TESTS))
+COV_TOP_RESULTS   := $(foreach test,$(COV_TOP_TESTS),$(COV_BUILD)/top/$(test)/results.xml)
+COV_FAULT_RESULTS := $(foreach test,$(COV_FAULT_TESTS),$(COV_BUILD)/fault/$(test)/results.xml)
 
 $(COV_BUILD)/top/obj/build.done: $(COV_TOP_LIST) $(COV_CHK_LIST) $(COV_TOP_SRCS) $(COV_DEPS)
 	@rm -f $@
@@ -74,6 +85,19 @@ $(COV_BUILD)/top/obj/build.done: $(COV_TOP_LIST) $(COV_CHK_LIST) $(COV_TOP_SRCS)
 
 $(COV_BUILD)/top/%/results.xml: $(COV_BUILD)/top/obj/build.done FORCE
 	$(COV_RUN) test --toplevel $(COV_TOP) --build-dir $(COV_BUILD)/top/obj \
+	    --run-dir $(@D) --test-dir dv/tb --module $* --seed $(COV_SEED)
+
+$(COV_BUILD)/fault/obj/build.done: $(COV_TOP_LIST) $(COV_CHK_LIST) $(COV_TOP_SRCS) $(COV_FAULT_DEPS)
+	@rm -f $@
+	mkdir -p $(@D)
+	$(COV_PYTHON) dv/cov_run.py build --toplevel $(COV_TOP) --build-dir $(@D) \
+	    $(foreach setting,$(COV_CXX_OPT),--make $(setting)) -- \
+	    $(COV_FAULT_FLAGS) -f $(COV_TOP_LIST) -f $(COV_CHK_LIST) \
+	    || { tail -n 25 $(@D)/build.log; exit 1; }
+	touch $@
+
+$(COV_BUILD)/fault/%/results.xml: $(COV_BUILD)/fault/obj/build.done FORCE
+	$(COV_RUN) test --toplevel $(COV_TOP) --build-dir $(COV_BUILD)/fault/obj \
 	    --run-dir $(@D) --test-dir dv/tb --module $* --seed $(COV_SEED)
 
 # ----------------------------------------------------------------------------
@@ -109,11 +133,12 @@ $(foreach unit,$(UNITS),$(eval $(call cov_unit_rules,$(unit))))
 # count cover points, so the unit benches run under Verilator only with
 # COV_UNITS=1 (coverage-units). They still run in the simulator in make test.
 COV_UNIT_RESULTS := $(foreach unit,$(UNITS),$(cov_$(unit)_results))
-COV_RESULTS      := $(COV_TOP_RESULTS) $(if $(filter 0,$(COV_UNITS)),,$(COV_UNIT_RESULTS))
+COV_RESULTS      := $(COV_TOP_RESULTS) $(COV_FAULT_RESULTS) \
+                    $(if $(filter 0,$(COV_UNITS)),,$(COV_UNIT_RESULTS))
 
-# The top-level build, the longest, starts first, and the runs follow longest
+# The top-level builds, the longest, start first, and the runs follow longest
 # first where the including Makefile gives an order.
-COV_ORDER         = $(COV_BUILD)/top/obj/build.done \
+COV_ORDER         = $(COV_BUILD)/top/obj/build.done $(COV_BUILD)/fault/obj/build.done \
                     $(if $(value long_first),$(call long_first,$(COV_RESULTS)),$(COV_RESULTS))
 
 # ----------------------------------------------------------------------------
@@ -138,7 +163,7 @@ coverage:
 	    dat=$$(dirname $$results)/coverage.dat; \
 	    if [ ! -s $$dat ]; then echo "$$dat is missing"; status=1; continue; fi; \
 	    all_dat="$$all_dat $$dat"; \
-	    case $$results in $(COV_BUILD)/top/*) top_dat="$$top_dat $$dat";; esac; \
+	    case $$results in $(COV_BUILD)/top/*|$(COV_BUILD)/fault/*) top_dat="$$top_dat $$dat";; esac; \
 	done; \
 	if [ -n "$$top_dat" ] && [ -n "$$all_dat" ]; then \
 	    verilator_coverage --write $(COV_REPORT)/top.dat $$top_dat && \
