@@ -60,6 +60,10 @@ cancelled operation keeps its E4 cycle. Each proved property is written as a
 concurrent assertion in the bound checker as well. Line and branch coverage is
 measured under Verilator with the same top-level testbench
 (``make coverage``), and the same run counts the cover points of section 3.
+The fault modules of section 7 run there on a second build of the top, which
+defines ``RDQ_FAULT_RUN`` and makes public the flops and nets that they
+inject into (``dv/coverage_fault.vlt``). Their coverage is merged with that
+of the other top-level modules into one figure.
 ``make coverage-units`` adds the unit testbenches to that figure, and
 ``make coverage-toggle`` reports toggle coverage per RTL file from the
 top-level tests, without a target. Both run outside CI.
@@ -277,8 +281,9 @@ and the ports of the unit instances. Only the engine busy flags (``rdq_bmul``,
 ``rdq_dmul``, ``rdq_ddiv``, ``rdq_bdiv``), the early-commit terms of
 ``rdq_div_ec``, the store-queue overlap vector of ``rdq_rf_mem``, the decode,
 slot and completion buffer signals of ``rdq_iss`` that the conversion and
-decimal FMA and square root points need, and the result flags of
-``rdq_bmul_xcv`` are read inside a unit. The checkers ``rdq_dmul_chk`` and
+decimal FMA and square root points need, its deferred error terms and
+outstanding trap flag, and the result flags of ``rdq_bmul_xcv`` are read
+inside a unit. The checkers ``rdq_dmul_chk`` and
 ``rdq_ddiv_chk``, bound into the decimal multiplier and the decimal divider,
 add cover properties on their units' own nets, and ``make coverage`` counts a
 cover property like a bin. A bin that cannot apply, such as a declet position
@@ -388,10 +393,12 @@ them. Tests named without a module are in ``test_top_cover``.
        the product and the addend cancelled.
      - ``test_top_mul``
    * - ``cg_trap.cp_cause`` (``nv``, ``dz``, ``of``, ``uf``, ``nx``, ``ill``,
-       ``lderr``)
+       ``lderr``, ``chk``, ``par``)
      - retire port
-     - A trap report of each cause, so each trap enable is taken.
-     - ``test_top_trap`` (all but ``lderr``), ``test_top_mem``
+     - A trap report of each cause, so each trap enable is taken, and each
+       detected error cause.
+     - ``test_top_trap`` (all but ``lderr``, ``chk`` and ``par``),
+       ``test_top_mem``, the fault modules of section 7
    * - ``cg_trap.load_outstanding``, ``store_waiting``, ``<engine>_busy``
      - ``iss_flush``, memory port, engine busy flags
      - A trap taken while a load is outstanding, while a committed store is
@@ -402,6 +409,27 @@ them. Tests named without a module are in ``test_top_cover``.
      - ``iss_flush``, ``iss_valid_e1`` to ``iss_valid_e8``
      - A trap taken with each pipeline stage occupied.
      - ``test_trap_context``, ``test_top_mem``
+   * - ``cg_error.cp_chk_<check>`` (``add``, ``bmul``, ``bfma``, ``bcvt``,
+       ``dmul``, ``dfma``, ``ddiv``, ``bdiv``, ``store``)
+     - retire port, ``retire_host``
+     - A ``CHK`` report whose mask holds the bit of that check.
+     - ``test_top_err_checks`` (all but ``store``),
+       ``test_top_err_residue``, ``test_top_err_deferred``,
+       ``test_top_iss_errors``
+   * - ``cg_error.cp_par_<place>`` (``s0``, ``s1``, ``s2``, ``entry``)
+     - retire port, ``retire_host``
+     - A ``PAR`` report whose mask holds the bit of that place.
+     - ``test_top_err_parity``, ``test_top_iss_errors``
+   * - ``cg_error.cp_defer_divide``, ``cp_defer_store``
+     - ``rdq_iss`` deferred error terms
+     - A deferred error of an early-committed divide or square root, and of
+       a committed store, is taken.
+     - ``test_top_err_deferred``, ``test_top_iss_errors``,
+       ``test_top_err_residue`` (divide only)
+   * - ``cg_error.cp_defer_outstanding``
+     - ``rdq_iss`` deferred error terms and outstanding trap flag
+     - A deferred error is taken while a trap is outstanding.
+     - ``test_top_err_deferred``, ``test_top_iss_errors``
    * - ``cg_early.cp_div_<enable>``, ``cp_sqrt_<enable>`` (``taken``,
        ``refused``)
      - ``div_ec_valid``, ``div_ec_ok``, the flags that ``rdq_div_ec`` found
@@ -1076,7 +1104,10 @@ detection RTL is in this tree.
 7.2  Cover points
 -----------------
 
-The cover points below are planned for the bound checkers and are not yet
+The cause of every error report, each bit of both masks, a deferred divide
+error, a deferred store error and a deferred error taken while a trap is
+outstanding are collected by ``cg_trap`` and ``cg_error`` (section 3). The
+cover points below are planned for the bound checkers and are not yet
 collected, so no figure is claimed for them. The test named for each point
 is the one meant to reach it.
 
@@ -1086,23 +1117,15 @@ is the one meant to reach it.
 
    * - Point
      - Reached by
-   * - ``PAR`` reported with each of ``S0``, ``S1``, ``S2``
-     - ``test_parity_register_places``, ``test_parity_operand_flops``
-   * - ``PAR`` reported with ``ENTRY``
-     - ``test_parity_entry_host_result``
    * - ``PAR`` found on a completion buffer operand, a register file
        operand and an E1 operand flop
      - ``test_parity_entry_operand``, ``test_parity_register_places``,
        ``test_parity_operand_flops``
-   * - ``CHK`` reported with each of ``DDIV``, ``BDIV`` and ``STORE``
-     - ``test_deferred_divide``, ``test_deferred_store_before_offer``
    * - Deferred divide error with 0 and with more than 0 younger reports
        behind it
      - ``test_deferred_divide``, ``test_deferred_divide_dense_commits``
    * - Deferred error taken in a cycle with a commit due
      - ``test_deferred_divide_dense_commits``
-   * - Deferred error taken while a trap is outstanding
-     - ``test_deferred_and_precise_together``
    * - Store dropped before its offer, store reaching the L1 with both
        copies of a word bad
      - ``test_deferred_store_before_offer``, ``test_offered_store_copies``
@@ -1113,9 +1136,6 @@ is the one meant to reach it.
      - ``test_divide_operand_parity``
    * - Read of a poisoned register
      - ``test_deferred_divide``
-   * - ``CHK`` with each of ``ADD``, ``BMUL``, ``BFMA``, ``BCVT``,
-       ``DMUL`` and ``DFMA``
-     - ``test_check_each_unit``
    * - Precise ``CHK`` of a divide that did not commit early
      - ``test_check_divide_not_early``
    * - ``PAR`` and a failing check on one operation

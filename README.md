@@ -130,8 +130,8 @@ that measured it. Timing figures are for ASAP7 at 2353 ps (425 MHz).
 | Routed netlists equal to the RTL              | every run       | 23 of 23 routed runs proved equal, unknown values free in every run (eight units, `rdq_iss` as its eleven parts, `rdq_bmul` as its four); the whole-unit runs of `rdq_iss` and `rdq_bmul` proved as well. The 14 runs of `rdq_dmul`, `rdq_div` and `rdq_iss` were proved again on this tree's RTL, and the four parts and the whole unit of `rdq_bmul` on its RTL with the residue checks | pnr-equiv |
 | Synthesized top, one mixed top-level test     | passes          | passes (`test_random_mixed`, 165 operations, 0 mismatches) | gls |
 | Synthesized top from X, control outputs after reset | all known | all known in each of the 64 cycles after reset (`test_top_xstart` on the netlist)                                  | gls         |
-| Line and branch coverage, top-level tests     | 90 %            | 99.9 % lines (3,553 of 3,558), 99.9 % branches (1,455 of 1,456) | coverage |
-| Cover points of the test plan                 | every point hit | 1,525 of 1,525 bins hit, none excluded | coverage |
+| Line and branch coverage, top-level tests     | 90 %            | 99.7 % lines (4,118 of 4,129), 99.8 % branches (1,663 of 1,666), fault modules included | coverage |
+| Cover points of the test plan                 | every point hit | 1,544 of 1,544 bins hit, none excluded | coverage |
 | Toggle coverage, top-level tests              | no target       | 96.2 % of toggle points over the shipped RTL (544,103 of 565,398, per file in the report) | coverage-toggle |
 | Mutants caught of 46 (30, 8 in the radix conversions, 8 in decimal FMA and square root) | every row, at most 2 waived | 45 of 46 killed, M32 waived with its reason (`dv/mutants/waivers.txt`) | mutants |
 | Proofs of the issue unit                      | every property proved | 12 of 12 runs pass: 8 k-induction proofs and 4 cover runs, engine (radix conversions, decimal FMA and square root included), load and store operations allowed into IS in the engine runs | formal |
@@ -446,6 +446,13 @@ Verification:
 - The coverage target builds the top with only the nets that the testbench
   reaches made public, so Verilator optimizes the rest; `make
   coverage-toggle` keeps every net public.
+- The fault modules run in the coverage target on a second top build that
+  defines `RDQ_FAULT_RUN` and makes public only the injection targets of
+  `dv/coverage_fault.vlt`, the forced ones marked forceable, because a
+  force through VPI acts as a deposit on any other variable.
+  `test_residue_binary_multiplier` stops at a model error in its BCVT case
+  (`dv/known_failures.txt`), so the BCVT mask bin is reached only by
+  `test_check_each_unit`, which forces the check net.
 - The coverage target runs the top-level tests alone. One branch arm
   (`rdq_ddiv.v` line 618, the exact arm of the preferred exponent) is
   reached only by the unit benches, which `make coverage-units` adds outside
