@@ -96,7 +96,7 @@ module rdq_rf_mem (
   wire                    sq_send_bad;
   wire                    sq_drop;
   wire [  RDQ_DATA_W-1:0] sq_head_data;
-  wire [   RDQ_PAR_W-1:0] sq_head_par;
+  wire [   RDQ_PAR_W-1:0] sq_head_bad;
   wire                    lq_req_valid;
   wire [  RDQ_MTAG_W-1:0] lq_req_tag;
   wire [  RDQ_ADDR_W-1:0] lq_req_addr;
@@ -171,10 +171,10 @@ module rdq_rf_mem (
     for (word = 0; word < RDQ_PAR_W; word = word + 1) begin
       mreq_word_swap[word] = mreq_store_offered &&
           (^{mreq_wdata[word*RDQ_WORD_W+:RDQ_WORD_W], mreq_wpar[word]}) &&
-          !(^{sq_head_data[word*RDQ_WORD_W+:RDQ_WORD_W], sq_head_par[word]});
+          !sq_head_bad[word];
       mreq_word_lost[word] = mreq_store_offered &&
           (^{mreq_wdata[word*RDQ_WORD_W+:RDQ_WORD_W], mreq_wpar[word]}) &&
-          (^{sq_head_data[word*RDQ_WORD_W+:RDQ_WORD_W], sq_head_par[word]});
+          sq_head_bad[word];
       mreq_wdata_pick[word*RDQ_WORD_W+:RDQ_WORD_W] = mreq_word_swap[word] ?
           sq_head_data[word*RDQ_WORD_W+:RDQ_WORD_W] : mreq_wdata[word*RDQ_WORD_W+:RDQ_WORD_W];
     end
@@ -187,7 +187,7 @@ module rdq_rf_mem (
   // --------------------------------------------------------------------------
   // A store leaves when the L1 accepts it or when it is dropped, never both in
   // one cycle, because a store is dropped only when none is offered.
-  assign rf_st_accept = mreq_store_accept || sq_drop;
+  assign rf_st_accept   = mreq_store_accept || sq_drop;
 
   // A word lost in both copies is reported in the first cycle it is seen
   // while offered, not at acceptance, because mreq_ready arrives too late
@@ -232,7 +232,7 @@ module rdq_rf_mem (
       .sq_send_bad  (sq_send_bad),
       .sq_drop      (sq_drop),
       .sq_head_data (sq_head_data),
-      .sq_head_par  (sq_head_par),
+      .sq_head_bad  (sq_head_bad),
       .sq_take      (mreq_take_store),
       .sq_accept    (rf_st_accept)
   );

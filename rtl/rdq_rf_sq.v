@@ -25,7 +25,7 @@ module rdq_rf_sq (
     sq_send_bad,
     sq_drop,
     sq_head_data,
-    sq_head_par,
+    sq_head_bad,
     sq_take,
     sq_accept
 );
@@ -69,7 +69,7 @@ module rdq_rf_sq (
 
   // Oldest store, the held copy of an offered one
   output wire [RDQ_DATA_W-1:0] sq_head_data;
-  output wire [RDQ_PAR_W-1:0] sq_head_par;
+  output wire [RDQ_PAR_W-1:0] sq_head_bad;
 
   // Taken into the request register, and left the queue
   input wire sq_take;
@@ -146,6 +146,7 @@ module rdq_rf_sq (
   wire [RDQ_SQ_DEPTH*RDQ_MSIZE_W-1:0] sq_size_all;
   wire [ RDQ_SQ_DEPTH*RDQ_DATA_W-1:0] sq_data_all;
   wire [  RDQ_SQ_DEPTH*RDQ_PAR_W-1:0] sq_par_all;
+  wire [  RDQ_SQ_DEPTH*RDQ_PAR_W-1:0] sq_bad_all;
 
   genvar entry;
   generate
@@ -210,6 +211,13 @@ module rdq_rf_sq (
       assign sq_size_all[entry*RDQ_MSIZE_W+:RDQ_MSIZE_W] = size_q;
       assign sq_data_all[entry*RDQ_DATA_W+:RDQ_DATA_W] = data_q;
       assign sq_par_all[entry*RDQ_PAR_W+:RDQ_PAR_W] = par_q;
+
+      // Word parity of every entry, ahead of the head select, so the head's
+      // check does not wait for the wide data select
+      genvar word;
+      for (word = 0; word < RDQ_PAR_W; word = word + 1) begin : gen_bad
+        assign sq_bad_all[entry*RDQ_PAR_W+word] = ^{data_q[word*RDQ_WORD_W+:RDQ_WORD_W], par_q[word]};
+      end
     end
   endgenerate
 
@@ -240,7 +248,7 @@ module rdq_rf_sq (
   assign sq_head_data = sq_data_all[sq_head_index*RDQ_DATA_W+:RDQ_DATA_W] & sq_data_mask(
       sq_head_words
   );
-  assign sq_head_par = sq_par_all[sq_head_index*RDQ_PAR_W+:RDQ_PAR_W] & sq_head_words;
+  assign sq_head_bad = sq_bad_all[sq_head_index*RDQ_PAR_W+:RDQ_PAR_W] & sq_head_words;
 
   // --------------------------------------------------------------------------
   // Word helpers
