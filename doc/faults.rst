@@ -168,7 +168,39 @@ silent corruption of the uncovered flops is reported and has no target.
 5  Results
 ==========
 
-No results of ``make faults`` on this RTL are recorded here.
+The campaign below was run by ``make faults`` with 4 jobs and seed 1, on the
+tree before the last changes to the radix converter checks of ``rdq_bmul``,
+the registered host words check of the completion buffer and the store
+queue's word check, which it does not measure. It took 15 min 8 s of wall
+time and 22.7 min of user plus system time on a machine shared with other
+jobs. The table gives the outcome
+of each flip by class and unit.
+
+=========  ======  =====  ======  ========  ======  ====  =====
+Class      Unit    Flips  Masked  Detected  Silent  Hang  Other
+=========  ======  =====  ======  ========  ======  ====  =====
+covered    add       200     193         7       0     0      0
+covered    bdiv      200     147        49       0     0      4
+covered    bmul      200     195         5       0     0      0
+covered    cb        200     195         4       0     0      1
+covered    ddiv      200     169        20       2     0      9
+covered    dmul      200     153        35       0     0     12
+covered    e1        200     193         7       0     0      0
+covered    lq        200     200         0       0     0      0
+covered    rf        200      69       122       0     0      9
+covered    sq        200     200         0       0     0      0
+covered    all      2000    1714       249       2     0     35
+uncovered  all       500     491         0       9     0      0
+=========  ======  =====  ======  ========  ======  ====  =====
+
+Two flips into covered flops ended in silent corruption, both in the decimal
+divider: ``u_div.u_ddiv.ddiv_norm1_e3[84]`` in cycle 111 and
+``u_div.u_ddiv.ddiv_quo_it[56]`` in cycle 270, each leaving a wrong value
+with good parity in a register. The target of no silent corruption from
+covered state is therefore missed. The uncovered flips (aligner, rounder,
+unpack, pack, exponents and control) ended in silent corruption in 9 of 500
+runs (1.8 %), spread over ``rdq_add``, ``rdq_aln``, ``rdq_bmul``,
+``rdq_div``, ``rdq_dmul``, ``rdq_iss`` and ``rdq_rf``.
 
 6  Limits
 =========

@@ -7,14 +7,13 @@ microarchitecture in `doc/architecture.rst`, the design review in
 `doc/design_review.rst` and the test plan in `doc/test_plan.rst`. Software
 uses the encodings in `sw/rdq_regs.h`.
 
-This tree is release 1.2: release 1.1, which added the correctly rounded
-conversions between the decimal and binary formats to release 1.0, with
-decimal fused multiply-add and square root in decimal64 and decimal128.
-Every feature of the specification is built and no data corruption or hang
-is known. Every figure below was measured on this tree and meets its
-target. The synthesis, layout, equivalence and gate-level figures were
-measured on the same shipped RTL before the last changes to the checkers
-and tests, which they do not read.
+This tree is release 1.2 with one feature added: residue checks on the
+arithmetic datapaths and parity on the register values, which detect
+hardware faults and trap with two new causes. It is not called release 1.3,
+because some figures of release 1.2 were not measured again on it and two
+targets are missed (known issues). The figures below name the tree they were
+measured on where it is not this one. No data corruption or hang of a
+fault-free run is known.
 
 ## Block diagram
 
@@ -89,6 +88,21 @@ checked against the reference model:
   L1 port with 8 loads outstanding and responses in any order, a 16-entry
   completion buffer, a report queue of 64 reports whose retire port is driven
   from flops, and traps that discard every younger operation, load and store.
+- Error detection (`doc/interface.rst` section 16, `doc/architecture.rst`
+  section 10). Every register value carries one even-parity bit per 32-bit
+  word from the E8 result or the load response through the completion
+  buffer, the register file, the store queue and the operand path, and is
+  checked in E1 over the words each operation reads, at commit over the
+  words of a host result, and before and while a store is offered, which
+  drives each word from the good one of two held copies. Residue checks
+  (modulo 9, 15 and 3) cover the compound adder with a copy of its registered
+  carry nodes, the binary product, FMA fold and converters, the decimal
+  product, multiples and FMA fold, and both dividers in divide and square
+  root, with the held operands and multiples checked after their last use.
+  A failure traps precisely with `PAR` or `CHK` and a mask in `retire_host`;
+  the check of an early-committed divide and of a committed store's data are
+  deferred errors that discard every uncommitted operation. No check adds a
+  cycle or changes a result, flag or latency of a fault-free run.
 
 Decimal FMA and square root were illegal in release 1.1. The tests that
 expected them to trap as illegal now expect their results: the testbench's
@@ -123,20 +137,25 @@ that measured it. Timing figures are for ASAP7 at 2353 ps (425 MHz).
 | Issue behind a conversion                     | stalls counted  | 15 adds complete behind it, then 28 (CVDB) or 32 (CVBD) stall cycles until its result, 0.59 and 0.56 per cycle over 41 adds | test |
 | Conversion table width against the worst cases | 8 bits of margin | W = 256, smallest margin 13.52 bits (binary128 to decimal128), every pair holds | xcv-search |
 | Square root selection thresholds               | hold in every step | every bound holds, smallest margin 0.09 of the digit weight (second step) | dsqrt-bounds |
-| Top-level, unit and model tests               | all pass        | 754 passed, 0 failed, no known failure listed (359 model, the unit benches and the top-level modules) | test |
-| Seed sweep, 20 seeds                          | no mismatch, spread 0 | 520 tests, 1,743,566 operations, 0 mismatches, spread 0 for every class | sweep |
-| Clock, full design synthesized                | 425 MHz         | met by the layout estimate (99.3 ps), 228,934 cells; -165.6 ps before buffer repair (known issues) | synth |
-| Clock, placed and routed per unit             | 425 MHz, WC and BC, setup and hold | 25 of 25 runs pass; every net routed, 0 router violations, no negative setup or hold slack at WC or BC | pnr |
-| Routed netlists equal to the RTL              | every run       | 23 of 23 routed runs proved equal, unknown values free in every run (eight units, `rdq_iss` as its eleven parts, `rdq_bmul` as its four); the whole-unit runs of `rdq_iss` and `rdq_bmul` proved as well. The 14 runs of `rdq_dmul`, `rdq_div` and `rdq_iss` were proved again on this tree's RTL, and the four parts and the whole unit of `rdq_bmul` on its RTL with the residue checks | pnr-equiv |
-| Synthesized top, one mixed top-level test     | passes          | passes (`test_random_mixed`, 165 operations, 0 mismatches) | gls |
-| Synthesized top from X, control outputs after reset | all known | all known in each of the 64 cycles after reset (`test_top_xstart` on the netlist)                                  | gls         |
+| Top-level, unit and model tests               | all pass        | TESTFIG | test |
+| False alarms of the checks                    | none            | no `CHK` or `PAR` report and no check output high in any fault-free test: every bound checker asserts its unit's check outputs low, and the scoreboard reports an unpredicted `CHK` or `PAR` trap | test |
+| Checks that fire on an injected fault         | each check in each radix and format it serves | every check fails at least once in the top-level fault modules (`test_top_err_*` and `test_top_iss_errors`, 5 modules, 30 tests) and every covered flop group in the unit benches, both deferred cases included | test |
+| Silent corruption from a flip in covered state | none           | on the tree before the last changes to the converter checks, the host words check and the store queue check: 2 of 2,000 flips into covered flops left a wrong register value with no trap (`u_div.u_ddiv.ddiv_norm1_e3[84]`, `u_div.u_ddiv.ddiv_quo_it[56]`), 249 detected, 1,714 masked, 35 ended otherwise (known issues) | faults |
+| Silent corruption from a flip in uncovered state | reported, no target | 9 of 500 flips (1.8 %) | faults |
+| Residue generator equal to the value modulo m | every width used | proved for every width the RTL instantiates, modulo 9, 15 and 3, signed and unsigned, and the residue product for all 256 input pairs (18 runs) | formal |
+| Seed sweep, 20 seeds                          | no mismatch, spread 0 | release 1.2 tree: 520 tests, 1,743,566 operations, 0 mismatches, spread 0 for every class. Not run again on this tree | sweep |
+| Clock, full design synthesized                | 425 MHz         | release 1.2 RTL: met by the layout estimate (99.3 ps), 228,934 cells; -165.6 ps before buffer repair. Not run again on this tree | synth |
+| Clock, placed and routed per unit             | 425 MHz, WC and BC, setup and hold | PNRFIG | pnr |
+| Routed netlists equal to the RTL              | every run       | `rdq_div` and the four parts and the whole unit of `rdq_bmul` proved equal on their RTL with the residue checks before the last change to the radix converter checks; the other runs of this tree were not proved again (release 1.2: 23 of 23 runs and both whole-unit runs) | pnr-equiv |
+| Synthesized top, one mixed top-level test     | passes          | release 1.2 RTL: passes (`test_random_mixed`, 165 operations, 0 mismatches). Not run again on this tree | gls |
+| Synthesized top from X, control outputs after reset | all known | release 1.2 RTL: all known in each of the 64 cycles after reset (`test_top_xstart` on the netlist). Not run again on this tree | gls |
 | Line and branch coverage, top-level tests     | 90 %            | 99.7 % lines (4,118 of 4,129), 99.8 % branches (1,663 of 1,666), fault modules included | coverage |
 | Cover points of the test plan                 | every point hit | 1,544 of 1,544 bins hit, none excluded | coverage |
-| Toggle coverage, top-level tests              | no target       | 96.2 % of toggle points over the shipped RTL (544,103 of 565,398, per file in the report) | coverage-toggle |
-| Mutants caught of 46 (30, 8 in the radix conversions, 8 in decimal FMA and square root) | every row, at most 2 waived | 45 of 46 killed, M32 waived with its reason (`dv/mutants/waivers.txt`) | mutants |
-| Proofs of the issue unit                      | every property proved | 12 of 12 runs pass: 8 k-induction proofs and 4 cover runs, engine (radix conversions, decimal FMA and square root included), load and store operations allowed into IS in the engine runs | formal |
-| CI run (`.ci/run`), 8 cores                   | 30 min          | 7 min 18 s wall, 53.3 min user plus system time | all six |
-| CI run (`.ci/run`), 2 cores (taskset)         | 90 min, 150 min CPU | 26 min 1 s wall, 51.4 min user plus system time | all six |
+| Toggle coverage, top-level tests              | no target       | release 1.2 RTL: 96.2 % of toggle points (544,103 of 565,398). Not run again on this tree | coverage-toggle |
+| Mutants caught of 56 (30, 8 in the radix conversions, 8 in decimal FMA and square root, 10 in error detection) | every row, at most 2 waived | 54 of 56 killed, M32 and M58 waived with their reasons (`dv/mutants/waivers.txt`) | mutants |
+| Proofs of the issue unit                      | every property proved | 12 of 12 runs pass: 8 k-induction proofs and 4 cover runs, with the error rules (an entry with an error writes nothing, nothing commits in the cycle of a deferred error, an early commit waits for the E1 parity result) | formal |
+| CI run (`.ci/run`), 8 cores                   | 30 min          | CI8FIG | all six |
+| CI run (`.ci/run`), 2 cores (taskset)         | 90 min, 150 min CPU | CI2FIG | all six |
 
 The latency and throughput lines are printed by `test_top_perf` and by the
 latency monitor of every top-level test as `LATENCY`, `INTERVAL` and
@@ -188,7 +207,7 @@ keeps the product's error (below 2^-255) under every bound with at least 8
 bits to spare when the bound is 2^-247 or larger. The bounds in the
 destination's range are listed below, with the margin over the product
 error. Its results are in `rtl/gen/xcv_search.txt` and its method in
-`doc/architecture.rst` section 12.
+`doc/architecture.rst` section 13.
 
 | Pair          | Bound      | Margin (bits) |
 |---------------|------------|---------------|
@@ -212,52 +231,21 @@ error. Its results are in `rtl/gen/xcv_search.txt` and its method in
 Each corner is timed in a timing mode of its own, so the port clock takes
 that corner's clock tree latency in hold repair and in the final report.
 Port delays come from the stage that drives or takes each port at the top
-and are listed in `syn/rdq_unit.sdc`. `rdq_iss` passes 40,000 cells, so its
-eleven submodules run apart, and a run of the whole unit serves as a check of
-its own glue logic. `rdq_bmul` passes 40,000 cells with the radix
-conversions and runs the same way as four submodules: the array, the FMA, the
-decimal integer conversions and the radix conversion block `rdq_bmul_xcv`,
-which holds the table, the serial multiplier and the radix converters. The
-budgets of the submodules' ports are measured from a synthesis of their unit
-by `make pnr-budgets`. The figures below are slack in ps from `make pnr`,
-and the wall time of each run with 2 threads. The runs of `rdq_rf`, `rdq_dmul`,
-`rdq_div` and `rdq_iss` (its eleven parts and the whole unit) were made on
-this tree's RTL, the others on the RTL with the radix conversions, whose
-units are unchanged here. The ten unchanged parts of `rdq_iss` gave the same
-figures in both runs. `rdq_dmul` was run again with its residue checks
-(`doc/checks/rdq_dmul.rst`), which take it from 36,332 to 44,064 synthesis
-cells, past 40,000. It still ran whole and passed, and whether it runs as
-parts is open. Its equivalence run (`make pnr-equiv`) was not repeated on
-this RTL. The `rdq_rf` run shared the machine with other
-jobs, so its wall time is longer than the run alone would take.
+and are listed in `syn/rdq_unit.sdc`. `rdq_iss`, `rdq_bmul` and, with its
+residue checks, `rdq_dmul` pass 40,000 cells, so their submodules run apart
+and a run of the whole unit serves as a check of its own glue logic:
+`rdq_iss` as eleven parts, `rdq_bmul` as four (the array, the FMA, the
+decimal integer conversions and the radix conversion block `rdq_bmul_xcv`)
+and `rdq_dmul` as six (the FMA placement, the multiples, the digit sums, the
+window, the fold and the residue checks). The budgets of the submodules'
+ports are measured from a synthesis of their unit by `make pnr-budgets`. The
+figures below are slack in ps from `make pnr`, with the area of each run on
+release 1.2, and the wall time of each run with 2 threads on a machine
+shared with other jobs. `rdq_unp`, `rdq_aln`, `rdq_rnd` and `rdq_pak` did
+not change with the checks, and their figures come from the RTL with the
+radix conversions. Every other run was made on this tree's RTL.
 
-| Run              | Synthesis cells | Routed cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Result | Wall time (s) |
-|------------------|-----------------|--------------|------------|----------|---------|----------|---------|-----|----------|--------|---------------|
-| rdq_iss_cb       | 13,115          | 15,178       | 2,149.3    | 69.4     | 54.3    | 237.1    | 19.2    | 0   | 0        | pass   | 162           |
-| rdq_iss_rq       | 19,312          | 20,840       | 3,024.3    | 289.5    | 37.3    | 366.2    | 20.9    | 0   | 0        | pass   | 101           |
-| rdq_iss_ctl      | 3,474           | 4,230        | 588.6      | 54.0     | 26.5    | 153.9    | 9.5     | 0   | 0        | pass   | 49            |
-| rdq_iss_is       | 1,971           | 3,659        | 423.4      | 159.7    | 20.2    | 245.0    | 19.2    | 0   | 0        | pass   | 41            |
-| rdq_iss_cm       | 363             | 468          | 37.7       | 147.5    | 10.0    | 193.4    | 10.0    | 0   | 0        | pass   | 31            |
-| rdq_iss_sb       | 1,722           | 1,855        | 243.9      | 162.6    | 71.3    | 314.0    | 41.5    | 0   | 0        | pass   | 50            |
-| rdq_iss_iq       | 651             | 892          | 121.1      | 228.5    | 20.5    | 306.4    | 18.7    | 0   | 0        | pass   | 35            |
-| rdq_iss_slot     | 517             | 596          | 79.3       | 251.2    | 34.3    | 413.6    | 21.2    | 0   | 0        | pass   | 33            |
-| rdq_iss_div      | 93              | 160          | 18.5       | 267.3    | 22.5    | 352.8    | 19.6    | 0   | 0        | pass   | 29            |
-| rdq_iss_dec      | 105             | 156          | 13.2       | 158.8    | 85.0    | 339.3    | 47.5    | 0   | 0        | pass   | 26            |
-| rdq_iss_cr       | 101             | 138          | 12.9       | 92.5     | 36.9    | 180.2    | 25.1    | 0   | 0        | pass   | 28            |
-| rdq_rf           | 30,002          | 35,497       | 5,406.7    | 303.3    | 30.4    | 398.4    | 16.8    | 0   | 0        | pass   | 512           |
-| rdq_unp          | 2,441           | 2,924        | 329.4      | 245.7    | 32.3    | 324.7    | 23.3    | 0   | 0        | pass   | 40            |
-| rdq_aln          | 8,415           | 9,550        | 1,153.3    | 334.9    | 30.8    | 656.0    | 12.7    | 0   | 0        | pass   | 69            |
-| rdq_add          | 15,867          | 18,018       | 2,009.1    | 70.9     | 34.5    | 799.8    | 9.9     | 0   | 0        | pass   | 151           |
-| rdq_rnd          | 10,538          | 11,803       | 1,358.3    | 295.6    | 10.9    | 373.7    | 12.3    | 0   | 0        | pass   | 76            |
-| rdq_pak          | 703             | 1,017        | 94.7       | 189.6    | 81.3    | 1,028.5  | 45.8    | 0   | 0        | pass   | 35            |
-| rdq_bmul_arr     | 4,220           | 4,971        | 653.6      | 18.3     | 88.9    | 425.9    | 49.4    | 0   | 0        | pass   | 58            |
-| rdq_bmul_fma     | 16,119          | 17,319       | 2,112.0    | 23.4     | 27.4    | 51.7     | 13.9    | 0   | 0        | pass   | 92            |
-| rdq_bmul_cvt     | 5,029           | 5,484        | 592.4      | 193.3    | 43.9    | 1,046.7  | 17.3    | 0   | 0        | pass   | 42            |
-| rdq_bmul_xcv     | 27,352          | 29,262       | 3,578.3    | 26.3     | 26.3    | 55.2     | 14.5    | 0   | 0        | pass   | 116           |
-| rdq_dmul         | 44,064          | 48,024       | 6,270.6    | 159.7    | 36.4    | 493.0    | 9.7     | 0   | 0        | pass   | 342           |
-| rdq_div          | 28,364          | 30,660       | 3,815.4    | 137.6    | 35.1    | 403.8    | 12.7    | 0   | 0        | pass   | 138           |
-| rdq_iss, whole   | 41,582          | 46,999       | 6,611.3    | 118.7    | 32.0    | 208.4    | 9.8     | 0   | 0        | pass   | 195           |
-| rdq_bmul, whole  | 69,800          | 73,667       | 8,890.2    | 159.3    | 41.3    | 452.0    | 11.1    | 0   | 0        | pass   | 709           |
+PNRTABLE
 
 ## Known issues
 
@@ -268,14 +256,10 @@ Timing and layout:
   stage constraint files keep the modes. The constraint files that the flow
   writes at each stage come from the WC mode alone, so timing a final
   layout with one of them in a single mode shows the WC port clock latency
-  at BC as well. Four runs end with hold slack below the 10 ps repair
-  margin at BC, though positive: `rdq_iss_ctl` (9.5 ps, from
-  `ctl_host_e2[24]` to its output), `rdq_add` (9.9 ps, from
-  `u_e4.add_pref_e5[1]` to `u_e5.add_pref_e6[1]`), the whole-`rdq_iss`
-  check (9.8 ps, from `u_ctl.ctl_arith_q[1]` to `u_ctl.ctl_arith_q[2]`) and
-  `rdq_dmul` (9.7 ps, from `u_fma.fma_pref[8]` to the hand-over flop
-  `dmul_pref_e4[8]`; 9.3 ps before the residue checks, from
-  `u_fma.fma_eclamp[3]` to `u_fma.fma_efield[3]`).
+  at BC as well. Five runs end with hold slack below the 10 ps repair
+  margin at BC, though positive: `rdq_iss_ctl` (9.6 ps), the whole-`rdq_iss`
+  check (9.6 ps), `rdq_add` (9.9 ps), `rdq_dmul_fma` (9.5 ps) and the
+  whole-`rdq_dmul` check (9.7 ps).
 - Before buffer repair the full design misses the clock by 165.6 ps
   (`make synth` on the RTL with decimal FMA and square root, 228,934 cells,
   total -19,059.4 ps over 279 endpoints), from `u_bmul.bmul_take_e2` to
@@ -293,20 +277,31 @@ Timing and layout:
   with those checks meets setup with 91.9 ps to spare at WC (`make pnr`).
 - The parts of `rdq_bmul` on the last iteration's path meet setup at WC
   with the least margin: `rdq_bmul_arr` (35.2 ps), `rdq_bmul_fma` (55.2 ps)
-  and `rdq_bmul_xcv` (70.9 ps), with the residue checks and the budgets
-  measured again for them. This path runs from `bmul_take_e2` through
-  the Booth select, the array and the resolve adder of `rdq_bmul` into the
+  and `rdq_bmul_xcv` (77.9 ps), with the residue checks and the budgets
+  measured again for them. This path runs from `bmul_take_e2` through the
+  Booth select, the array and the resolve adder of `rdq_bmul` into the
   product flops of the FMA and of the radix conversions. Before the residue
-  checks the three parts met setup by 18.3, 23.4 and 26.3 ps, on the first
-  tree with the radix conversions they missed by 12.3, 6.6 and 4.7 ps, and
-  on the release RTL `rdq_bmul_fma` missed by 7.2 ps. The run of the whole
-  `rdq_bmul` meets setup with 159.3 ps to spare (257.2 ps before the
-  residue checks). The worst path of `rdq_bmul_cvt` (140.4 ps, 193.3 ps
-  before) now ends in the modulo 3 check's capture of the integer digits,
-  behind the E2 digit shift. The part budgets take the latest arrival and
-  the earliest required time of each port from the unit's synthesis before
-  buffer repair, and add 50 ps of wire at both ends of a part, so a path
-  through two parts is charged that wire twice.
+  checks the three parts met setup by 18.3, 23.4 and 26.3 ps, and on the
+  first tree with the radix conversions they missed by 12.3, 6.6 and 4.7 ps.
+  The run of the whole `rdq_bmul` meets setup with 193.0 ps to spare. The
+  part budgets take the latest arrival and the earliest required time of
+  each port from the unit's synthesis before buffer repair, and add 50 ps of
+  wire at both ends of a part, so a path through two parts is charged that
+  wire twice.
+- The adder's check takes most of the adder's spare time: `rdq_add` meets
+  setup at WC with 70.9 ps (423.7 ps before), on the check's own E5
+  prediction tree, and its E4 pair residues sit behind the injection logic.
+  The decimal divider's checks leave `rdq_div` 91.9 ps (137.6 ps before),
+  and `rdq_iss_cb` meets setup with 29.2 ps once the host words check of the
+  completion buffer was registered (its first layout missed by 59.6 ps on
+  that check in front of the trap decision).
+- The store error `rf_st_error` is budgeted as an output of `rdq_rf` for
+  1,500 ps of logic behind it (the deferred decision and the flush taken by
+  the multipliers) and as an input of `rdq_iss` arriving 450 ps after the
+  edge. The two budgets do not meet in the middle, because the path from the
+  store queue's flops through the issue unit's flush into the multipliers
+  crosses three units, and the layouts of the units check it only in parts.
+  The path is not timed as a whole.
 - Hold uncertainty in `syn/rdq_unit.sdc` is 20 ps against 60 ps for setup.
 - The radix conversion block `rdq_bmul_xcv` is placed and routed as one
   part of about 27,000 cells, with its table, serial multiplier and
@@ -317,10 +312,6 @@ Timing and layout:
 
 Design:
 
-- The residue checks of the decimal multiplier (`doc/checks/rdq_dmul.rst`)
-  drive `dmul_chk_e6`, which `rdq_top` leaves unconnected until the issue
-  unit takes the engine checks. The second carry tree of the FMA fold,
-  which the checks compare with the first, costs about 1,800 cells.
 - The decimal integer conversions use their own iterative datapath in
   `rdq_bmul`, not the Booth array that the requirements name for them.
 - The binary multiplier's carry-save compression is 133 bits wide, not the
@@ -376,6 +367,58 @@ Design:
 - `rdq_iss.v` is 863 lines, of which about 435 are statements and instance
   connections. `rdq_aln_e2.v` and `rdq_rnd_e6.v` have about 530 and 510
   lines of logic.
+
+Error detection:
+
+- Two of the 2,000 flips of the fault campaign (`make faults`) into covered
+  flops left a wrong register value with good parity and no trap, both in
+  the decimal divider: `u_div.u_ddiv.ddiv_norm1_e3[84]` (the normalized
+  operand, in the cycle it is captured, which the held-operand check does
+  not see) and `u_div.u_ddiv.ddiv_quo_it[56]` (a quotient digit flipped
+  where the divisor residue hides it). The target of no silent corruption
+  from covered state is missed. The campaign ran on the tree before the last
+  changes to the radix converter checks, the registered host words check
+  and the store queue check, and was not run again.
+- The residue checks leave state uncovered that the campaign counts as
+  uncovered: the aligner, the normalizer, the rounder's digit selection, the
+  pack stage, exponents and control, the windows and hand-over flops of the
+  engines, the decimal divider's normalize shift, the report queue and the
+  control register (`doc/architecture.rst` section 10.7). The adder check
+  does not judge operations on the special path (NaN and infinity operands,
+  `MIN`, `MAX`, single-operand and host results) or the sign, class, move,
+  memory and control operations. `BMUL` does not judge the decimal integer
+  conversions, which run the array on operands they never read. The
+  dividers do not judge special results or a zero quotient or root.
+- A check misses an error that is a multiple of its modulus (9 or 15, 3 for
+  the converters), so a flipped quotient digit goes unseen when the divisor's
+  residue is 0, a flipped root digit when 2S plus the change is 0, and two
+  flips that together change a digit by 9 or 15. Parity misses an even
+  number of flips in one word. A flop that the datapath and its check read
+  in the same cycle is blind in that cycle (`fma_f1_cfield`, `prod_y` in
+  cycle 27, `xd2b_sig` in cycle 10, the held decimal divider operands in
+  their capture cycle), and the registered host words check of the
+  completion buffer misses a flip in the commit cycle itself.
+- A flip of an integer converter flop in cycle 7, after its result was
+  taken, raises `BCVT` although the result is right. A flip in a check's own
+  flops can raise a check in the same way.
+- `mreq_lost_seen_q`, which keeps the store error of an offered store to one
+  report, is not protected.
+- The engine proofs read the error masks, the entry check and the E8 check
+  mask from the issue unit's own flops, because independent models of them
+  left the induction undecided after 22 minutes. They prove what the unit
+  does with a recorded error, not that it records the right one, which the
+  simulation checks.
+- The sign bit of `NEG`, `ABS` and `CPSGN` on the pass line takes a parity
+  formed from data in E1 and is not covered from there to E8.
+- Area grows with the checks: `rdq_add` from 1,197.0 to 2,009.1 um2, `rdq_div`
+  from 3,815.4 to 5,062.8 um2, `rdq_dmul` from 5,193.3 to 6,270.6 um2 (past
+  40,000 cells, so it is now placed and routed as six parts beside the whole
+  unit), the whole `rdq_bmul` from 7,372.7 to 8,890.2 um2 and `rdq_iss` from
+  6,611.3 to AREAISS um2 (`make pnr`).
+- Not run again on this tree: `make sweep`, `make synth`, `make gls`, `make
+  coverage-toggle` and `make pnr-equiv` except for `rdq_div` and
+  `rdq_bmul`, so the figures of those targets in the table come from the
+  release 1.2 RTL.
 
 Verification:
 
