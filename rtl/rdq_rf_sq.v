@@ -236,7 +236,7 @@ module rdq_rf_sq (
   assign sq_send_mask  = sq_data_mask(sq_send_words);
   assign sq_send_data  = sq_send_raw & sq_send_mask;
   assign sq_send_par   = sq_send_raw_par & sq_send_words;
-  assign sq_send_bad   = |(sq_parity(sq_send_data) ^ sq_send_par);
+  assign sq_send_bad   = |(sq_bad_all[sq_send_index*RDQ_PAR_W+:RDQ_PAR_W] & sq_send_words);
 
   // --------------------------------------------------------------------------
   // Head entry
@@ -270,16 +270,6 @@ module rdq_rf_sq (
     begin
       for (word = 0; word < RDQ_PAR_W; word = word + 1) begin
         sq_data_mask[word*RDQ_WORD_W+:RDQ_WORD_W] = {RDQ_WORD_W{words[word]}};
-      end
-    end
-  endfunction
-
-  function automatic [RDQ_PAR_W-1:0] sq_parity;
-    input [RDQ_DATA_W-1:0] data;
-    integer word;
-    begin
-      for (word = 0; word < RDQ_PAR_W; word = word + 1) begin
-        sq_parity[word] = ^data[word*RDQ_WORD_W+:RDQ_WORD_W];
       end
     end
   endfunction
