@@ -10,8 +10,8 @@ uses the encodings in `sw/rdq_regs.h`.
 This tree is release 1.2 with one feature added: residue checks on the
 arithmetic datapaths and parity on the register values, which detect
 hardware faults and trap with two new causes. It is not called release 1.3,
-because some figures of release 1.2 were not measured again on it and two
-targets are missed (known issues). The figures below name the tree they were
+because some figures of release 1.2 were not measured again on it and the
+fault campaign misses its target (known issues). The figures below name the tree they were
 measured on where it is not this one. No data corruption or hang of a
 fault-free run is known.
 
@@ -99,8 +99,8 @@ checked against the reference model:
   carry nodes, the binary product, FMA fold and converters, the decimal
   product, multiples and FMA fold, and both dividers in divide and square
   root, with the held operands and multiples checked after their last use.
-  A failure traps precisely with `PAR` or `CHK` and a mask in `retire_host`;
-  the check of an early-committed divide and of a committed store's data are
+  A failure traps precisely with `PAR` or `CHK` and a mask in `retire_host`.
+  The check of an early-committed divide and of a committed store's data are
   deferred errors that discard every uncommitted operation. No check adds a
   cycle or changes a result, flag or latency of a fault-free run.
 
@@ -145,7 +145,7 @@ that measured it. Timing figures are for ASAP7 at 2353 ps (425 MHz).
 | Residue generator equal to the value modulo m | every width used | proved for every width the RTL instantiates, modulo 9, 15 and 3, signed and unsigned, and the residue product for all 256 input pairs (18 runs) | formal |
 | Seed sweep, 20 seeds                          | no mismatch, spread 0 | release 1.2 tree: 520 tests, 1,743,566 operations, 0 mismatches, spread 0 for every class. Not run again on this tree | sweep |
 | Clock, full design synthesized                | 425 MHz         | release 1.2 RTL: met by the layout estimate (99.3 ps), 228,934 cells; -165.6 ps before buffer repair. Not run again on this tree | synth |
-| Clock, placed and routed per unit             | 425 MHz, WC and BC, setup and hold | PNRFIG | pnr |
+| Clock, placed and routed per unit             | 425 MHz, WC and BC, setup and hold | 31 of 31 runs pass (`rdq_iss` as 11 parts, `rdq_bmul` as 4, `rdq_dmul` as 6, three whole-unit checks and 7 units); every net routed, 0 router violations, no negative setup or hold slack at WC or BC. `rdq_unp`, `rdq_aln`, `rdq_rnd` and `rdq_pak` did not change and keep their earlier runs | pnr |
 | Routed netlists equal to the RTL              | every run       | `rdq_div` and the four parts and the whole unit of `rdq_bmul` proved equal on their RTL with the residue checks before the last change to the radix converter checks; the other runs of this tree were not proved again (release 1.2: 23 of 23 runs and both whole-unit runs) | pnr-equiv |
 | Synthesized top, one mixed top-level test     | passes          | release 1.2 RTL: passes (`test_random_mixed`, 165 operations, 0 mismatches). Not run again on this tree | gls |
 | Synthesized top from X, control outputs after reset | all known | release 1.2 RTL: all known in each of the 64 cycles after reset (`test_top_xstart` on the netlist). Not run again on this tree | gls |
@@ -245,7 +245,39 @@ shared with other jobs. `rdq_unp`, `rdq_aln`, `rdq_rnd` and `rdq_pak` did
 not change with the checks, and their figures come from the RTL with the
 radix conversions. Every other run was made on this tree's RTL.
 
-PNRTABLE
+| Run              | Synthesis cells | Routed cells | Area (um2) | Area, release 1.2 | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Result | Wall time (s) |
+|------------------|-----------------|--------------|------------|-------------------|----------|---------|----------|---------|-----|----------|--------|---------------|
+| rdq_iss_cb | 15,230 | 17,598 | 2,528.1 | 2,149.3 | 29.2 | 45.5 | 158.3 | 21.6 | 0 | 0 | pass | 151 |
+| rdq_iss_rq | 20,274 | 21,535 | 3,153.1 | 3,024.3 | 199.5 | 49.2 | 333.1 | 20.9 | 0 | 0 | pass | 304 |
+| rdq_iss_ctl | 3,463 | 4,256 | 607.0 | 588.6 | 37.8 | 16.0 | 125.3 | 9.6 | 0 | 0 | pass | 60 |
+| rdq_iss_is | 2,324 | 4,068 | 484.9 | 423.4 | 146.7 | 20.0 | 199.1 | 18.5 | 0 | 0 | pass | 113 |
+| rdq_iss_cm | 377 | 498 | 40.6 | 37.7 | 86.5 | 10.0 | 132.5 | 10.0 | 0 | 0 | pass | 63 |
+| rdq_iss_sb | 1,747 | 1,874 | 246.4 | 243.9 | 119.4 | 38.3 | 267.6 | 29.0 | 0 | 0 | pass | 57 |
+| rdq_iss_iq | 702 | 947 | 129.6 | 121.1 | 203.2 | 12.4 | 277.3 | 16.7 | 0 | 0 | pass | 47 |
+| rdq_iss_slot | 515 | 589 | 79.0 | 79.3 | 258.1 | 36.8 | 429.7 | 21.1 | 0 | 0 | pass | 147 |
+| rdq_iss_div | 92 | 159 | 18.5 | 18.5 | 102.1 | 22.2 | 190.6 | 19.5 | 0 | 0 | pass | 145 |
+| rdq_iss_dec | 107 | 158 | 13.4 | 13.2 | 131.0 | 82.4 | 309.7 | 45.9 | 0 | 0 | pass | 131 |
+| rdq_iss_cr | 101 | 138 | 12.9 | 12.9 | 43.2 | 37.0 | 130.9 | 25.0 | 0 | 0 | pass | 118 |
+| rdq_rf | 30,855 | 36,206 | 5,547.9 | 5,071.7 | 63.3 | 38.0 | 375.6 | 18.3 | 0 | 0 | pass | 239 |
+| rdq_unp | 2,441 | 2,924 | 329.4 | 329.4 | 245.7 | 32.3 | 324.7 | 23.3 | 0 | 0 | pass | 40 |
+| rdq_aln | 8,415 | 9,550 | 1,153.3 | 1,153.3 | 334.9 | 30.8 | 656.0 | 12.7 | 0 | 0 | pass | 69 |
+| rdq_add | 15,867 | 18,018 | 2,009.1 | 1,197.0 | 70.9 | 34.5 | 799.8 | 9.9 | 0 | 0 | pass | 151 |
+| rdq_rnd | 10,538 | 11,803 | 1,358.3 | 1,358.3 | 295.6 | 10.9 | 373.7 | 12.3 | 0 | 0 | pass | 76 |
+| rdq_pak | 703 | 1,017 | 94.7 | 94.7 | 189.6 | 81.3 | 1,028.5 | 45.8 | 0 | 0 | pass | 35 |
+| rdq_bmul_arr | 3,941 | 4,663 | 622.6 | 653.6 | 35.2 | 87.7 | 469.1 | 48.9 | 0 | 0 | pass | 61 |
+| rdq_bmul_fma | 18,236 | 19,442 | 2,377.4 | 2,112.0 | 55.2 | 34.2 | 93.2 | 12.0 | 0 | 0 | pass | 148 |
+| rdq_bmul_cvt | 6,823 | 7,294 | 795.3 | 592.4 | 146.0 | 28.8 | 435.3 | 15.2 | 0 | 0 | pass | 94 |
+| rdq_bmul_xcv | 32,887 | 34,959 | 4,250.8 | 3,578.3 | 77.9 | 22.7 | 104.3 | 13.0 | 0 | 0 | pass | 376 |
+| rdq_dmul_fma | 10,073 | 11,999 | 1,574.9 | new | 275.7 | 32.3 | 354.4 | 9.5 | 0 | 0 | pass | 188 |
+| rdq_dmul_mult | 1,330 | 2,003 | 161.5 | new | 681.2 | 68.1 | 991.0 | 39.0 | 0 | 0 | pass | 144 |
+| rdq_dmul_sums | 3,505 | 4,796 | 482.5 | new | 698.3 | 90.0 | 1,359.3 | 47.9 | 0 | 0 | pass | 114 |
+| rdq_dmul_win | 2,774 | 3,325 | 327.9 | new | 404.5 | 137.9 | 1,103.7 | 71.6 | 0 | 0 | pass | 142 |
+| rdq_dmul_fold | 13,145 | 14,998 | 1,858.5 | new | 182.0 | 27.6 | 280.6 | 15.2 | 0 | 0 | pass | 302 |
+| rdq_dmul_res | 6,575 | 9,546 | 959.7 | new | 92.9 | 38.9 | 468.7 | 19.7 | 0 | 0 | pass | 298 |
+| rdq_div | 39,800 | 42,600 | 5,062.8 | 3,815.4 | 91.9 | 33.0 | 411.7 | 10.3 | 0 | 0 | pass | 295 |
+| rdq_iss, whole | 45,373 | 51,366 | 7,260.5 | 6,611.3 | 92.5 | 40.0 | 211.6 | 9.6 | 0 | 0 | pass | 438 |
+| rdq_bmul, whole | 69,064 | 72,467 | 8,828.2 | 7,372.7 | 193.0 | 36.9 | 461.7 | 12.9 | 0 | 0 | pass | 603 |
+| rdq_dmul, whole | 44,064 | 48,024 | 6,270.6 | 5,193.3 | 159.7 | 36.4 | 493.0 | 9.7 | 0 | 0 | pass | 861 |
 
 ## Known issues
 
@@ -414,7 +446,7 @@ Error detection:
   from 3,815.4 to 5,062.8 um2, `rdq_dmul` from 5,193.3 to 6,270.6 um2 (past
   40,000 cells, so it is now placed and routed as six parts beside the whole
   unit), the whole `rdq_bmul` from 7,372.7 to 8,890.2 um2 and `rdq_iss` from
-  6,611.3 to AREAISS um2 (`make pnr`).
+  6,611.3 to 7,260.5 um2 (`make pnr`).
 - Not run again on this tree: `make sweep`, `make synth`, `make gls`, `make
   coverage-toggle` and `make pnr-equiv` except for `rdq_div` and
   `rdq_bmul`, so the figures of those targets in the table come from the
