@@ -454,6 +454,15 @@ Error detection:
 
 Verification:
 
+- The fault campaign takes its flop list from Yosys with read_slang, an open
+  tool, and classifies whole flops by name patterns (`dv/faults/covered.txt`).
+  Synthesis was not tried for the list. A flip lands in a random cycle, so
+  most covered flips meet no operation and end masked, and the silent count
+  is the figure of interest. A flop that no pattern names is not flipped
+  (the check flops of `u_add.u_res` and `u_div.u_ddiv.u_res`).
+- The fault-injection tests force or deposit flop values by name, so they
+  depend on the flop names of `doc/architecture.rst` section 10, and under
+  Verilator the forced nets are marked forceable in `dv/coverage_fault.vlt`.
 - The exact offer cycle of a report is checked only for stores and
   early-committed divides, because the commit cycle of other operations is
   not visible at the ports (review row R10).
