@@ -44,8 +44,7 @@ def stage(offset_name, stage_number):
 
 
 # Operation, check net, net bit, cycles from IS to the forced cycle, check.
-# The binary multiplier's bit order is taken to follow the mask (BMUL,
-# BFMA, BCVT), which its designer's document does not give yet.
+# The check nets' bit order follows the mask (doc/architecture.rst section 10).
 CASES = (
     (arith(OP.ADD, FMT.D128, RM.RNE, D128_A, D128_B, RESULT), "add", 0, 8, "ADD"),
     (arith(OP.MUL, FMT.D64, RM.RNE, D64_A, D64_B, RESULT), "add", 0,
