@@ -137,7 +137,7 @@ that measured it. Timing figures are for ASAP7 at 2353 ps (425 MHz).
 | Issue behind a conversion                     | stalls counted  | 15 adds complete behind it, then 28 (CVDB) or 32 (CVBD) stall cycles until its result, 0.59 and 0.56 per cycle over 41 adds | test |
 | Conversion table width against the worst cases | 8 bits of margin | W = 256, smallest margin 13.52 bits (binary128 to decimal128), every pair holds | xcv-search |
 | Square root selection thresholds               | hold in every step | every bound holds, smallest margin 0.09 of the digit weight (second step) | dsqrt-bounds |
-| Top-level, unit and model tests               | all pass        | TESTFIG | test |
+| Top-level, unit and model tests               | all pass        | 877 passed, 0 failed, no known failure listed (the model tests, the unit benches and the top-level modules, the fault modules included) | test |
 | False alarms of the checks                    | none            | no `CHK` or `PAR` report and no check output high in any fault-free test: every bound checker asserts its unit's check outputs low, and the scoreboard reports an unpredicted `CHK` or `PAR` trap | test |
 | Checks that fire on an injected fault         | each check in each radix and format it serves | every check fails at least once in the top-level fault modules (`test_top_err_*` and `test_top_iss_errors`, 5 modules, 30 tests) and every covered flop group in the unit benches, both deferred cases included | test |
 | Silent corruption from a flip in covered state | none           | on the tree before the last changes to the converter checks, the host words check and the store queue check: 2 of 2,000 flips into covered flops left a wrong register value with no trap (`u_div.u_ddiv.ddiv_norm1_e3[84]`, `u_div.u_ddiv.ddiv_quo_it[56]`), 249 detected, 1,714 masked, 35 ended otherwise (known issues) | faults |
@@ -149,13 +149,13 @@ that measured it. Timing figures are for ASAP7 at 2353 ps (425 MHz).
 | Routed netlists equal to the RTL              | every run       | `rdq_div` and the four parts and the whole unit of `rdq_bmul` proved equal on their RTL with the residue checks before the last change to the radix converter checks; the other runs of this tree were not proved again (release 1.2: 23 of 23 runs and both whole-unit runs) | pnr-equiv |
 | Synthesized top, one mixed top-level test     | passes          | release 1.2 RTL: passes (`test_random_mixed`, 165 operations, 0 mismatches). Not run again on this tree | gls |
 | Synthesized top from X, control outputs after reset | all known | release 1.2 RTL: all known in each of the 64 cycles after reset (`test_top_xstart` on the netlist). Not run again on this tree | gls |
-| Line and branch coverage, top-level tests     | 90 %            | 99.7 % lines (4,118 of 4,129), 99.8 % branches (1,663 of 1,666), fault modules included | coverage |
+| Line and branch coverage, top-level tests     | 90 %            | 99.7 % lines (4,170 of 4,183), 99.8 % branches (1,679 of 1,682), fault modules included | coverage |
 | Cover points of the test plan                 | every point hit | 1,544 of 1,544 bins hit, none excluded | coverage |
 | Toggle coverage, top-level tests              | no target       | release 1.2 RTL: 96.2 % of toggle points (544,103 of 565,398). Not run again on this tree | coverage-toggle |
 | Mutants caught of 56 (30, 8 in the radix conversions, 8 in decimal FMA and square root, 10 in error detection) | every row, at most 2 waived | 54 of 56 killed, M32 and M58 waived with their reasons (`dv/mutants/waivers.txt`) | mutants |
 | Proofs of the issue unit                      | every property proved | 12 of 12 runs pass: 8 k-induction proofs and 4 cover runs, with the error rules (an entry with an error writes nothing, nothing commits in the cycle of a deferred error, an early commit waits for the E1 parity result) | formal |
-| CI run (`.ci/run`), 8 cores                   | 30 min          | CI8FIG | all six |
-| CI run (`.ci/run`), 2 cores (taskset)         | 90 min, 150 min CPU | CI2FIG | all six |
+| CI run (`.ci/run`), 8 cores                   | 30 min          | 17 min 3 s wall, 127.5 min user plus system time, on a machine shared with other jobs | all six |
+| CI run (`.ci/run`), 2 cores (taskset)         | 90 min, 150 min CPU | not timed on this tree; the 127.5 min of CPU time of the 8-core run is under the limit (release 1.2: 26 min 1 s wall, 51.4 min) | all six |
 
 The latency and throughput lines are printed by `test_top_perf` and by the
 latency monitor of every top-level test as `LATENCY`, `INTERVAL` and
@@ -460,6 +460,12 @@ Verification:
   most covered flips meet no operation and end masked, and the silent count
   is the figure of interest. A flop that no pattern names is not flipped
   (the check flops of `u_add.u_res` and `u_div.u_ddiv.u_res`).
+- CI was timed from a clean clone with an empty `HOME` on 8 cores of a
+  machine that ran other jobs, on a tree that differs from this one only in
+  the documents and comments. All six targets passed. It was not timed on 2
+  cores. Its CPU time grew from 51.4 to 127.5 min, with the fault modules,
+  their second coverage build, the residue proofs, the slower issue unit
+  proofs and the busier machine.
 - The fault-injection tests force or deposit flop values by name, so they
   depend on the flop names of `doc/architecture.rst` section 10, and under
   Verilator the forced nets are marked forceable in `dv/coverage_fault.vlt`.
