@@ -460,12 +460,6 @@ Verification:
   most covered flips meet no operation and end masked, and the silent count
   is the figure of interest. A flop that no pattern names is not flipped
   (the check flops of `u_add.u_res` and `u_div.u_ddiv.u_res`).
-- CI was timed from a clean clone with an empty `HOME` on 8 cores of a
-  machine that ran other jobs, on a tree that differs from this one only in
-  the documents and comments. All six targets passed. It was not timed on 2
-  cores. Its CPU time grew from 51.4 to 127.5 min, with the fault modules,
-  their second coverage build, the residue proofs, the slower issue unit
-  proofs and the busier machine.
 - The fault-injection tests force or deposit flop values by name, so they
   depend on the flop names of `doc/architecture.rst` section 10, and under
   Verilator the forced nets are marked forceable in `dv/coverage_fault.vlt`.
@@ -573,22 +567,21 @@ Verification:
 
 CI:
 
-- `.ci/run` was timed from a clean clone with an empty `HOME`, on a tree
-  that differs from this one only in the documents. Limited to 2 cores by
-  `taskset` it took 26 min 1 s of wall time and 51.4 min of user plus
-  system time, while `make sweep` and `make coverage-toggle` ran on the
-  other six cores. On all 8 cores of an otherwise idle machine it took
-  7 min 18 s and 53.3 min. All six targets passed in both runs. The
-  release 1.0 tree took 65.3 min of CPU time on 2 cores here and 112 min
-  on a slower machine; at that ratio this tree would take about 88 min
-  there.
-- The tree with decimal FMA and square root first took 115.6 min of CPU
-  time on 2 cores. It was cut back without dropping a check: the coverage
-  build makes public only the nets the testbench reaches, the new
-  top-level grids and unit-bench streams were sized for CI with their full
-  size in `make sweep` and behind `RDQ_RANDOM_OPS`, and four cover runs of
-  the proofs write their traces by replay. The steps are listed in
-  `tools/README.rst`.
+- `.ci/run` was timed from a clean clone with an empty `HOME` on all 8
+  cores of a machine that ran other jobs, on a tree that differs from this
+  one only in the documents and test comments. It took 17 min 3 s of wall
+  time and 127.5 min of user plus system time, and all six targets passed.
+  It was not timed on 2 cores. Its CPU time grew from the 51.4 min of
+  release 1.2 with the fault modules and their second coverage build, the
+  residue proofs, the issue unit proofs with the error rules (3 to 8 times
+  slower) and the busier machine. At the ratio of release 1.0 between this
+  machine and a slower one (65.3 and 112 min), it would take about 219 min
+  of CPU time there, above the 150-minute limit, so the limit is not shown
+  to hold.
+- Release 1.2 took 26 min 1 s of wall time and 51.4 min of CPU time on 2
+  cores (taskset) and 7 min 18 s on 8. The tree with decimal FMA and square
+  root had first taken 115.6 min of CPU time on 2 cores, and was cut back
+  without dropping a check (the steps are listed in `tools/README.rst`).
 
 ## Running
 
