@@ -401,6 +401,7 @@ module rdq_ddiv (
   wire [RDQ_WIN_W-1:0] ddiv_quo_next;
   wire [RDQ_WIN_W-1:0] ddiv_quom_next;
   wire [EST_W-1:0] ddiv_est;
+  wire ddiv_quo_neg;
 
   rdq_ddiv_iter u_iter (
       .iter_rem_dig     (ddiv_rem_dig_it[RW-5:0]),
@@ -414,7 +415,8 @@ module rdq_ddiv (
       .iter_rem_car_next(ddiv_rem_car_next),
       .iter_quo_next    (ddiv_quo_next),
       .iter_quom_next   (ddiv_quom_next),
-      .iter_estimate    (ddiv_est)
+      .iter_estimate    (ddiv_est),
+      .iter_digit_neg   (ddiv_quo_neg)
   );
 
   // The square root shares the remainder, its estimate and the root
@@ -423,6 +425,9 @@ module rdq_ddiv (
   wire [RDIG-1:1] ddiv_root_car_next;
   wire [RDQ_WIN_W-1:0] ddiv_root_s_next;
   wire [RDQ_WIN_W-1:0] ddiv_root_sm_next;
+  wire ddiv_root_neg;
+  wire [3:0] ddiv_root_digit;
+  wire [3:0] ddiv_root_digit_m;
 
   rdq_ddiv_root u_root (
       .root_rem_dig     (ddiv_rem_dig_it[RW-5:0]),
@@ -434,7 +439,10 @@ module rdq_ddiv (
       .root_rem_dig_next(ddiv_root_dig_next),
       .root_rem_car_next(ddiv_root_car_next),
       .root_s_next      (ddiv_root_s_next),
-      .root_sm_next     (ddiv_root_sm_next)
+      .root_sm_next     (ddiv_root_sm_next),
+      .root_digit_neg   (ddiv_root_neg),
+      .root_digit       (ddiv_root_digit),
+      .root_digit_m     (ddiv_root_digit_m)
   );
 
   wire [  RW-1:0] ddiv_init_dig = ddiv_sqrt ? ddiv_root_rem_e3 : ddiv_rem_init_e3;
@@ -656,9 +664,17 @@ module rdq_ddiv (
   // Special results and zero quotients skip the recurrence and are not judged
   wire ddiv_judge = ~ddiv_spec_e3 & ~ddiv_zero_inf_e3 & ~ddiv_zero_fin_e3;
 
+  // Digit of the step, as written into the quotient and the quotient less one
+  wire ddiv_digit_neg = ddiv_sqrt ? ddiv_root_neg : ddiv_quo_neg;
+  wire [3:0] ddiv_digit = ddiv_sqrt ? ddiv_root_digit : ddiv_quo_next[3:0];
+  wire [3:0] ddiv_digit_m = ddiv_sqrt ? ddiv_root_digit_m : ddiv_quom_next[3:0];
+
   rdq_ddiv_res u_res (
       .clk           (clk),
       .rst_n         (rst_n),
+      .res_start_e2  (ddiv_start_e2),
+      .res_coef0_e2  (unp0_coef_e2),
+      .res_coef1_e2  (unp1_coef_e2),
       .res_setup     (ddiv_setup),
       .res_pretail   (ddiv_busy & (ddiv_count == ddiv_last - {{(CNT_W - 2) {1'b0}}, 2'd2})),
       .res_tail      (ddiv_tail),
@@ -668,6 +684,11 @@ module rdq_ddiv (
       .res_sqrt      (ddiv_sqrt),
       .res_norm0     (ddiv_norm0_e3),
       .res_norm1     (ddiv_norm1_e3),
+      .res_first     (ddiv_sqrt ? ddiv_first_e3 : 4'd0),
+      .res_step      (ddiv_step),
+      .res_digit_neg (ddiv_digit_neg),
+      .res_digit     (ddiv_digit),
+      .res_digit_m   (ddiv_digit_m),
       .res_mult      (ddiv_mult_it),
       .res_rem_tl    (ddiv_rem_tl),
       .res_rem_neg_tl(ddiv_rem_neg_tl),

@@ -13,7 +13,8 @@ module rdq_ddiv_iter (
     iter_rem_car_next,
     iter_quo_next,
     iter_quom_next,
-    iter_estimate
+    iter_estimate,
+    iter_digit_neg
 );
 
   localparam integer RDIG = 37;
@@ -38,6 +39,7 @@ module rdq_ddiv_iter (
   output wire [QW-1:0] iter_quo_next;
   output wire [QW-1:0] iter_quom_next;
   output wire [EST_W-1:0] iter_estimate;
+  output wire iter_digit_neg;
 
   // ---------------------------------------------------------------------------
   // Remainder estimate
@@ -95,6 +97,8 @@ module rdq_ddiv_iter (
   wire [NMULT:1] iter_mag;
   wire iter_neg = ~iter_ge_zero;
   wire iter_pos = iter_ge_pos[1];
+
+  assign iter_digit_neg = iter_neg;
 
   generate
     for (k = 1; k <= NMULT; k = k + 1) begin : g_mag

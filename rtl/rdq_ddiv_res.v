@@ -4,6 +4,9 @@
 module rdq_ddiv_res (
     clk,
     rst_n,
+    res_start_e2,
+    res_coef0_e2,
+    res_coef1_e2,
     res_setup,
     res_pretail,
     res_tail,
@@ -13,6 +16,11 @@ module rdq_ddiv_res (
     res_sqrt,
     res_norm0,
     res_norm1,
+    res_first,
+    res_step,
+    res_digit_neg,
+    res_digit,
+    res_digit_m,
     res_mult,
     res_rem_tl,
     res_rem_neg_tl,
@@ -31,6 +39,9 @@ module rdq_ddiv_res (
 
   input wire clk;
   input wire rst_n;
+  input wire res_start_e2;
+  input wire [COEF_W-1:0] res_coef0_e2;
+  input wire [COEF_W-1:0] res_coef1_e2;
   input wire res_setup;
   input wire res_pretail;
   input wire res_tail;
@@ -40,6 +51,11 @@ module rdq_ddiv_res (
   input wire res_sqrt;
   input wire [COEF_W-1:0] res_norm0;
   input wire [COEF_W-1:0] res_norm1;
+  input wire [3:0] res_first;
+  input wire res_step;
+  input wire res_digit_neg;
+  input wire [3:0] res_digit;
+  input wire [3:0] res_digit_m;
   input wire [NMULT*MW-1:0] res_mult;
   input wire [RW-1:0] res_rem_tl;
   input wire res_rem_neg_tl;
@@ -50,9 +66,15 @@ module rdq_ddiv_res (
   // Held operands
   // ===========================================================================
   // The normalized operands stay in their E3 registers for the whole
-  // operation. Their residues are captured in the setup cycle, their only
-  // use, and taken again in the first tail cycle. A digit shift keeps a
-  // residue modulo 9, so the normalize shift needs no correction.
+  // operation and are read in the setup cycle only. Their reference residues
+  // are taken in E2 from the unpacked coefficients, ahead of those
+  // registers, so that a flip in the setup cycle differs from them. A digit
+  // shift keeps a residue modulo 9, so the normalize shift needs no
+  // correction. The trees serve E2 and, for the compare with the registers,
+  // the first tail cycle, which comes before the next operation's E2. The
+  // references move to the held copies in the setup cycle, because the next
+  // operation's E2 can fall in this one's E4, while the multiple compares
+  // still read the divisor residue in E5.
   wire [3:0] res_norm0_r;
   wire [3:0] res_norm1_r;
 
@@ -61,7 +83,7 @@ module rdq_ddiv_res (
       .SIGNED(0)
   ) u_norm0 (
       .res_dec  (1'b1),
-      .res_value(res_norm0),
+      .res_value(res_start_e2 ? res_coef0_e2 : res_norm0),
       .res_out  (res_norm0_r),
       .res_mod3 ()
   );
@@ -71,18 +93,79 @@ module rdq_ddiv_res (
       .SIGNED(0)
   ) u_norm1 (
       .res_dec  (1'b1),
-      .res_value(res_norm1),
+      .res_value(res_start_e2 ? res_coef1_e2 : res_norm1),
       .res_out  (res_norm1_r),
       .res_mod3 ()
   );
+
+  reg [3:0] res_ref0;
+  reg [3:0] res_ref1;
+
+  always @(posedge clk) begin
+    if (res_start_e2) begin
+      res_ref0 <= res_norm0_r;
+      res_ref1 <= res_norm1_r;
+    end
+  end
 
   reg [3:0] res_cap0;
   reg [3:0] res_cap1;
 
   always @(posedge clk) begin
     if (res_setup) begin
-      res_cap0 <= res_norm0_r;
-      res_cap1 <= res_norm1_r;
+      res_cap0 <= res_ref0;
+      res_cap1 <= res_ref1;
+    end
+  end
+
+  // ===========================================================================
+  // Running quotient residue
+  // ===========================================================================
+  // Every power of ten is 1 modulo 9, so each selected digit adds to the
+  // residue wherever it lands in the quotient or root. A digit -k is
+  // written as 10 - k into the quotient and as 9 - k into the quotient less
+  // one, and the latter is its residue. The digits are taken one cycle
+  // after their step, off the step's critical path. The sum starts at the
+  // root's first digit, or at 0 for a divide, and stays in place until the
+  // next setup, after E4.
+  reg res_digit_live;
+  reg res_digit_neg_q;
+  reg [3:0] res_digit_q;
+  reg [3:0] res_digit_m_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_digit_live <= 1'b0;
+    end else begin
+      res_digit_live <= res_step;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (res_step) begin
+      res_digit_neg_q <= res_digit_neg;
+      res_digit_q     <= res_digit;
+      res_digit_m_q   <= res_digit_m;
+    end
+  end
+
+  wire [3:0] res_digit_r = res_digit_neg_q ? res_digit_m_q : res_digit_q;
+  wire [3:0] res_run_next;
+  reg  [3:0] res_run;
+
+  rdq_res #(
+      .WIDTH (8),
+      .SIGNED(0)
+  ) u_run (
+      .res_dec  (1'b1),
+      .res_value(res_setup ? {4'd0, res_first} : {res_digit_r, res_run}),
+      .res_out  (res_run_next),
+      .res_mod3 ()
+  );
+
+  always @(posedge clk) begin
+    if (res_setup | res_digit_live) begin
+      res_run <= res_run_next;
     end
   end
 
@@ -258,7 +341,10 @@ module rdq_ddiv_res (
   // ===========================================================================
   // The recurrence runs on the uncorrected quotient, one unit above the
   // selected one when the remainder is negative. Every power of ten is 1
-  // modulo 9, so x = r + d q for a divide and x = r + q q for a root.
+  // modulo 9, so x = r + d q for a divide and x = r + q q for a root. The
+  // quotient is also compared with the running sum of its digits, which
+  // sees a quotient change that the relation hides when d, or 2q plus the
+  // change for a root, is 0 modulo 9.
   wire [3:0] res_qraw;
   wire [3:0] res_prod;
   wire [3:0] res_sum;
@@ -290,7 +376,7 @@ module rdq_ddiv_res (
       .res_mod3 ()
   );
 
-  wire res_bad_e4 = res_held_bad_e4 | (res_sum != res_x_e4);
+  wire res_bad_e4 = res_held_bad_e4 | (res_sum != res_x_e4) | (res_qraw != res_run);
 
   // ===========================================================================
   // E5 and E6

@@ -11,7 +11,10 @@ module rdq_ddiv_root (
     root_rem_dig_next,
     root_rem_car_next,
     root_s_next,
-    root_sm_next
+    root_sm_next,
+    root_digit_neg,
+    root_digit,
+    root_digit_m
 );
 
   localparam integer RDIG = 37;
@@ -38,6 +41,9 @@ module rdq_ddiv_root (
   output wire [RDIG-1:1] root_rem_car_next;
   output wire [QW-1:0] root_s_next;
   output wire [QW-1:0] root_sm_next;
+  output wire root_digit_neg;
+  output wire [3:0] root_digit;
+  output wire [3:0] root_digit_m;
 
   // ---------------------------------------------------------------------------
   // Digit place
@@ -314,6 +320,10 @@ module rdq_ddiv_root (
   wire [3:0] root_sd = root_neg ? 4'd10 - root_k : root_k;
   wire [3:0] root_smd = root_pos ? root_k - 4'd1 : 4'd9 - root_k;
   wire [QW-1:0] root_s_base = root_neg ? root_sm : root_s;
+
+  assign root_digit_neg = root_neg;
+  assign root_digit     = root_sd;
+  assign root_digit_m   = root_smd;
   wire [QW-1:0] root_sm_base = root_pos ? root_s : root_sm;
 
   generate

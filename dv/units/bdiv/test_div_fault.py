@@ -4,8 +4,10 @@
 # Built with RDQ_FAULT_RUN, so that the datapath assertions stay out. Each
 # operation gets one bit inverted by a deposit on a divider flop, and the
 # bench checks that div_chk_e6 reports it in that operation's E6 cycle and
-# in no other cycle. Where the flip aliases modulo the check, which the
-# bench predicts from the operands, it expects no report.
+# in no other cycle. A flip of a decimal quotient digit is seen through the
+# running sum of the selected digits even where the divide relation aliases.
+# Where a binary flip aliases modulo the check, which the bench predicts from
+# the operands, it expects no report.
 
 import math
 
@@ -176,12 +178,13 @@ def decimal_cases(rng, fmt):
                       f"{label} root remainder carry"))
 
     # Quotient and quotient - 1 at one digit, after the steps. A divisor
-    # that is 0 modulo 9 hides the flip.
+    # that is 0 modulo 9 hides the flip from the divide relation, and the
+    # digit sum still sees it.
     place = lead - 5
     for bit in range(4):
         cases.append(Case(divide(), quo_pair, [4 * place + bit], last - 1, DDIV_BIT,
                           f"{label} quotient digit {place} bit {bit}"))
-    cases.append(Case(divide(zero_mod9=True), quo_pair, [4 * place], last - 1, 0,
+    cases.append(Case(divide(zero_mod9=True), quo_pair, [4 * place], last - 1, DDIV_BIT,
                       f"{label} quotient digit, divisor 0 modulo 9"))
 
     # The remainder sign that picks the quotient, in the cycle it picks it
