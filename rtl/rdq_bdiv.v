@@ -363,22 +363,28 @@ module rdq_bdiv (
   wire [BDIV_W-1:0] bdiv_wc_next;
   wire [BDIV_W-1:0] bdiv_q_next;
   wire [BDIV_W-1:0] bdiv_qm_next;
+  wire bdiv_digit_pos;
+  wire bdiv_digit_neg;
+  wire bdiv_digit_two;
 
   wire bdiv_run = bdiv_busy & (bdiv_count < BDIV_LAST) &
       (~bdiv_sqrt | (bdiv_count >= BDIV_ROOT_SKIP));
 
   rdq_bdiv_step u_step (
-      .step_sqrt   (bdiv_sqrt),
-      .step_ws     (bdiv_ws),
-      .step_wc     (bdiv_wc),
-      .step_q      (bdiv_q),
-      .step_qm     (bdiv_qm),
-      .step_mask   (bdiv_mask),
-      .step_d      (bdiv_d),
-      .step_ws_next(bdiv_ws_next),
-      .step_wc_next(bdiv_wc_next),
-      .step_q_next (bdiv_q_next),
-      .step_qm_next(bdiv_qm_next)
+      .step_sqrt     (bdiv_sqrt),
+      .step_ws       (bdiv_ws),
+      .step_wc       (bdiv_wc),
+      .step_q        (bdiv_q),
+      .step_qm       (bdiv_qm),
+      .step_mask     (bdiv_mask),
+      .step_d        (bdiv_d),
+      .step_ws_next  (bdiv_ws_next),
+      .step_wc_next  (bdiv_wc_next),
+      .step_q_next   (bdiv_q_next),
+      .step_qm_next  (bdiv_qm_next),
+      .step_digit_pos(bdiv_digit_pos),
+      .step_digit_neg(bdiv_digit_neg),
+      .step_digit_two(bdiv_digit_two)
   );
 
   always @(posedge clk) begin
@@ -476,22 +482,28 @@ module rdq_bdiv (
   // ===========================================================================
   // Special results and zero quotients skip the recurrence and are not judged
   rdq_bdiv_res u_res (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .res_start_e2(bdiv_start_e2),
-      .res_nsig0_e2(unp0_nsig_e2),
-      .res_wide_e2 (bdiv_sqrt_e2 ? bdiv_odd_e2 : bdiv_less_e2),
-      .res_first   (bdiv_busy & (bdiv_count == {BDIV_CNT_W{1'b0}})),
-      .res_tail    (bdiv_tail),
-      .res_finish  (bdiv_finish),
-      .res_cancel  (iss_div_cancel),
-      .res_judge   (~bdiv_spec & ~bdiv_zero),
-      .res_sqrt    (bdiv_sqrt),
-      .res_d       (bdiv_d),
-      .res_rem     (bdiv_rem),
-      .res_rem_neg (bdiv_rem_neg),
-      .res_quot    (bdiv_quot),
-      .res_chk_e6  (bdiv_chk_e6)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .res_start_e2 (bdiv_start_e2),
+      .res_nsig0_e2 (unp0_nsig_e2),
+      .res_nsig1_e2 (unp1_nsig_e2),
+      .res_wide_e2  (bdiv_sqrt_e2 ? bdiv_odd_e2 : bdiv_less_e2),
+      .res_first_e2 (bdiv_sqrt_e2 ? bdiv_root_k_e2 : {BDIV_ROOT_K_W{1'b0}}),
+      .res_step     (bdiv_run),
+      .res_step_odd (bdiv_count[0]),
+      .res_digit_pos(bdiv_digit_pos),
+      .res_digit_neg(bdiv_digit_neg),
+      .res_digit_two(bdiv_digit_two),
+      .res_tail     (bdiv_tail),
+      .res_finish   (bdiv_finish),
+      .res_cancel   (iss_div_cancel),
+      .res_judge    (~bdiv_spec & ~bdiv_zero),
+      .res_sqrt     (bdiv_sqrt),
+      .res_d        (bdiv_d),
+      .res_rem      (bdiv_rem),
+      .res_rem_neg  (bdiv_rem_neg),
+      .res_quot     (bdiv_quot),
+      .res_chk_e6   (bdiv_chk_e6)
   );
 
 endmodule

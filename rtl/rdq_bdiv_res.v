@@ -6,8 +6,14 @@ module rdq_bdiv_res (
     rst_n,
     res_start_e2,
     res_nsig0_e2,
+    res_nsig1_e2,
     res_wide_e2,
-    res_first,
+    res_first_e2,
+    res_step,
+    res_step_odd,
+    res_digit_pos,
+    res_digit_neg,
+    res_digit_two,
     res_tail,
     res_finish,
     res_cancel,
@@ -28,8 +34,14 @@ module rdq_bdiv_res (
   input wire rst_n;
   input wire res_start_e2;
   input wire [SIG_W-1:0] res_nsig0_e2;
+  input wire [SIG_W-1:0] res_nsig1_e2;
   input wire res_wide_e2;
-  input wire res_first;
+  input wire [4:0] res_first_e2;
+  input wire res_step;
+  input wire res_step_odd;
+  input wire res_digit_pos;
+  input wire res_digit_neg;
+  input wire res_digit_two;
   input wire res_tail;
   input wire res_finish;
   input wire res_cancel;
@@ -72,9 +84,11 @@ module rdq_bdiv_res (
   // Held divisor
   // ===========================================================================
   // The divisor register holds the significand 4 bits up, which leaves its
-  // residue unchanged. Its residue is captured in the first step and taken
-  // again in the tail. A square root never reads it, so it is compared only
-  // for a divide.
+  // residue unchanged. The reference residue is taken in E2 from the
+  // unpacked significand, ahead of the register, so that a flip in the
+  // first step, which reads it, differs from it. The tree serves E2 and the
+  // tail, which comes before the next operation's E2. A square root never
+  // reads the register, so it is compared only for a divide.
   wire [3:0] res_d_r;
 
   rdq_res #(
@@ -82,7 +96,7 @@ module rdq_bdiv_res (
       .SIGNED(0)
   ) u_d (
       .res_dec  (1'b0),
-      .res_value(res_d),
+      .res_value(res_start_e2 ? {5'd0, res_nsig1_e2} : res_d),
       .res_out  (res_d_r),
       .res_mod3 ()
   );
@@ -90,8 +104,68 @@ module rdq_bdiv_res (
   reg [3:0] res_cap1;
 
   always @(posedge clk) begin
-    if (res_first) begin
+    if (res_start_e2) begin
       res_cap1 <= res_d_r;
+    end
+  end
+
+  // ===========================================================================
+  // Running quotient residue
+  // ===========================================================================
+  // The digit of step c lands at bit 114 - 2c of the quotient or root, which
+  // weighs 4 modulo 15 for an even c and 1 for an odd one. A digit -1 or -2
+  // is taken as its ones' complement, 14 or 13. The digits are taken one
+  // cycle after their step, off the step's critical path. The sum starts in
+  // E2 at the root's first estimate k, which stands at bit 112 and so
+  // weighs 1, or at 0 for a divide. It stays in place until the next
+  // operation's E2, after E4.
+  reg res_digit_live;
+  reg res_digit_odd;
+  reg res_digit_neg_q;
+  reg [1:0] res_digit_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_digit_live <= 1'b0;
+    end else begin
+      res_digit_live <= res_step;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (res_step) begin
+      res_digit_odd   <= res_step_odd;
+      res_digit_neg_q <= res_digit_neg;
+      res_digit_q     <= {2{res_digit_pos | res_digit_neg}} & {res_digit_two, ~res_digit_two};
+    end
+  end
+
+  wire [3:0] res_digit_r = res_digit_neg_q ? ~{2'b00, res_digit_q} : {2'b00, res_digit_q};
+  wire [3:0] res_digit_w;
+
+  rdq_res_mul u_digit (
+      .res_dec(1'b0),
+      .res_a  (res_digit_r),
+      .res_b  (res_digit_odd ? 4'd1 : 4'd4),
+      .res_out(res_digit_w)
+  );
+
+  wire [3:0] res_run_next;
+  reg  [3:0] res_run;
+
+  rdq_res #(
+      .WIDTH (8),
+      .SIGNED(0)
+  ) u_run (
+      .res_dec  (1'b0),
+      .res_value(res_start_e2 ? {3'd0, res_first_e2} : {res_digit_w, res_run}),
+      .res_out  (res_run_next),
+      .res_mod3 ()
+  );
+
+  always @(posedge clk) begin
+    if (res_start_e2 | res_digit_live) begin
+      res_run <= res_run_next;
     end
   end
 
@@ -166,7 +240,10 @@ module rdq_bdiv_res (
   // ===========================================================================
   // 58 radix-4 steps scale by 2^116, which is 1 modulo 15, so x = w + d q
   // for a divide and x = w + q q for a root, with q the uncorrected
-  // quotient, one unit above the selected one when w is negative.
+  // quotient, one unit above the selected one when w is negative. q is also
+  // compared with the running sum of its digits, which sees a change that
+  // the relation hides when d, or 2q plus the change for a root, is 0
+  // modulo 15.
   wire [3:0] res_qraw;
   wire [3:0] res_prod;
   wire [3:0] res_sum;
@@ -198,7 +275,7 @@ module rdq_bdiv_res (
       .res_mod3 ()
   );
 
-  wire res_bad_e4 = res_held_bad_e4 | (res_sum != res_x_e4);
+  wire res_bad_e4 = res_held_bad_e4 | (res_sum != res_x_e4) | (res_qraw != res_run);
 
   // ===========================================================================
   // E5 and E6

@@ -12,7 +12,10 @@ module rdq_bdiv_step (
     step_ws_next,
     step_wc_next,
     step_q_next,
-    step_qm_next
+    step_qm_next,
+    step_digit_pos,
+    step_digit_neg,
+    step_digit_two
 );
   // ---------------------------------------------------------------------------
   // Fixed-point layout
@@ -36,6 +39,9 @@ module rdq_bdiv_step (
   output wire [STEP_W-1:0] step_wc_next;
   output wire [STEP_W-1:0] step_q_next;
   output wire [STEP_W-1:0] step_qm_next;
+  output wire step_digit_pos;
+  output wire step_digit_neg;
+  output wire step_digit_two;
 
   // ---------------------------------------------------------------------------
   // Shifted remainder and its estimate
@@ -66,6 +72,10 @@ module rdq_bdiv_step (
   );
 
   wire step_nonzero = step_pos | step_neg;
+
+  assign step_digit_pos = step_pos;
+  assign step_digit_neg = step_neg;
+  assign step_digit_two = step_two;
 
   // ---------------------------------------------------------------------------
   // Multiple
