@@ -4,10 +4,9 @@
 # Built with RDQ_FAULT_RUN, so that the datapath assertions stay out. Each
 # operation gets one bit inverted by a deposit on a divider flop, and the
 # bench checks that div_chk_e6 reports it in that operation's E6 cycle and
-# in no other cycle. A flip of a decimal quotient digit is seen through the
-# running sum of the selected digits even where the divide relation aliases.
-# Where a binary flip aliases modulo the check, which the bench predicts from
-# the operands, it expects no report.
+# in no other cycle. A flip of a quotient or root bit is seen through the
+# running sum of the selected digits even where the divide or root relation
+# aliases, so only a cancelled operation expects no report.
 
 import math
 
@@ -100,6 +99,30 @@ def root_flip(root, unit, decimal, candidates):
         if len({(root + shift) // scale for shift in (-unit, 0, unit)}) != 1:
             continue
         if all((2 * raw + delta) % modulus for raw in (root, root + unit)):
+            return bit
+    return None
+
+
+def root_alias(root, unit, decimal, candidates, raw_up):
+    """A bit whose flip in both root registers leaves the root relation
+    unchanged when the uncorrected root is root + raw_up * unit: the change
+    delta has 2 raw + delta equal to 0 modulo the check. The flipped digit
+    must be the same across root - unit, root and root + unit, so that delta
+    does not depend on the register picked."""
+    modulus = 9 if decimal else 15
+    raw = root + raw_up * unit
+    for bit in candidates:
+        if decimal:
+            place, weight = divmod(bit, 4)
+            scale = 10 ** place
+            digit = (root // scale) % 10
+            delta = (-1 if (digit >> weight) & 1 else 1) * (1 << weight) * scale
+        else:
+            scale = 1 << bit
+            delta = -scale if (root >> bit) & 1 else scale
+        if len({(root + shift) // scale for shift in (-unit, 0, unit)}) != 1:
+            continue
+        if (2 * raw + delta) % modulus == 0:
             return bit
     return None
 
@@ -283,6 +306,105 @@ def binary_cases(rng):
 
 
 # ----------------------------------------------------------------------------
+# Capture-cycle and aliasing cases
+# ----------------------------------------------------------------------------
+def capture_cases(rng):
+    """A held operand flipped in the cycle the divider first reads it,
+    which is also the cycle the check used to take its residue. The result
+    is wrong and the report is expected."""
+    cases = []
+    for fmt in (defs.FMT_D64, defs.FMT_D128):
+        label = "d128" if fmt == defs.FMT_D128 else "d64"
+        for name, operand in (("divisor", "ddiv_norm1_e3"), ("dividend", "ddiv_norm0_e3"),
+                              ("radicand", "ddiv_norm0_e3")):
+            _, a = dec_operand(rng, fmt)
+            _, b = dec_operand(rng, fmt)
+            if name == "radicand":
+                op = DivOp(SQRT, rng.choice(ALL_RM), a, fmt=fmt)
+            else:
+                op = DivOp(DIV, rng.choice(ALL_RM), a, b, fmt=fmt)
+            # The flip moves the operand by 2^weight units of its digit, which
+            # is never 0 modulo 9, so the operand the divider reads differs
+            # from the one the reference took.
+            weight = rng.randrange(4)
+            cases.append(Case(op, [DDIV + operand], [4 * 21 + weight], 0, DDIV_BIT,
+                              f"{label} held {name} in its capture cycle"))
+
+    for _ in range(2):
+        _, _, a = bin_normal(rng)
+        _, _, b = bin_normal(rng)
+        # Bits 4 to 115 hold the significand below its leading one, and a
+        # flip moves it by a power of 2, never 0 modulo 15
+        bit = rng.randrange(4, 116)
+        cases.append(Case(DivOp(DIV, rng.choice(ALL_RM), a, b), [BDIV + "bdiv_d"], [bit], 0,
+                          BDIV_BIT, "b128 held divisor in its first step"))
+    return cases
+
+
+def alias_cases(rng):
+    """Quotient and root flips that the divide and root relations cannot
+    see: a divisor 0 modulo the check, or 2 S + delta 0 modulo the check.
+    Each root case aliases for one of the two possible uncorrected roots,
+    alternately the truncated root and the one above it."""
+    cases = []
+    quo_pair = [DDIV + "ddiv_quo_it", DDIV + "ddiv_quom_it"]
+    q_pair = [BDIV + "bdiv_q", BDIV + "bdiv_qm"]
+    for fmt in (defs.FMT_D64, defs.FMT_D128):
+        label = "d128" if fmt == defs.FMT_D128 else "d64"
+        iters = DEC_ITERS[DIV, fmt]
+        last = DEC_LAST[fmt]
+        lead = 35 if fmt == defs.FMT_D128 else 17
+
+        def divide():
+            while True:
+                _, a = dec_operand(rng, fmt)
+                coef_b, b = dec_operand(rng, fmt)
+                if coef_b % 9 == 0:
+                    return DivOp(DIV, rng.choice(ALL_RM), a, b, fmt=fmt)
+
+        # Digit 5 holds a digit selected several steps before the flip
+        for count in (iters // 2, last - 1):
+            for bit in (0, 3):
+                cases.append(Case(divide(), quo_pair, [4 * 5 + bit], count, DDIV_BIT,
+                                  f"{label} quotient digit 5 bit {bit}, divisor 0 mod 9"))
+
+        for index in range(4):
+            while True:
+                coef, word = dec_operand(rng, fmt)
+                value = dec_root(fmt, coef, word)
+                bit = root_alias(value, 10, True, range(4 * (lead - 1), 4 * (lead - 12), -1),
+                                 index % 2)
+                if bit is not None:
+                    break
+            op = DivOp(SQRT, rng.choice(ALL_RM), word, fmt=fmt)
+            cases.append(Case(op, quo_pair, [bit], last - 1, DDIV_BIT,
+                              f"{label} root digit {bit // 4} bit {bit % 4}, 2S aliasing"))
+
+    def bin_divide():
+        while True:
+            _, _, a = bin_normal(rng)
+            sig_b, _, b = bin_normal(rng)
+            if sig_b % 15 == 0:
+                return DivOp(DIV, rng.choice(ALL_RM), a, b)
+
+    # At count 29 the digits sit at bit 56 and up, so bit 100 is settled
+    for count in (29, BIN_LAST):
+        for bit in (100, 103):
+            cases.append(Case(bin_divide(), q_pair, [bit], count, BDIV_BIT,
+                              f"b128 quotient bit {bit}, divisor 0 mod 15"))
+
+    for index in range(4):
+        while True:
+            sig, exp, a = bin_normal(rng)
+            bit = root_alias(bin_root(sig, exp), 1, False, range(110, 80, -1), index % 2)
+            if bit is not None:
+                break
+        cases.append(Case(DivOp(SQRT, rng.choice(ALL_RM), a), q_pair, [bit], BIN_LAST,
+                          BDIV_BIT, f"b128 root bit {bit}, 2S aliasing"))
+    return cases
+
+
+# ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
 @cocotb.test()
@@ -301,3 +423,20 @@ async def test_div_fault_binary(dut):
     rng = seeded("test_div_fault_binary", dut._log)
     await start(dut)
     await run_cases(dut, binary_cases(rng), "binary flips", rng)
+
+
+@cocotb.test()
+async def test_div_fault_capture(dut):
+    """Held operands of both dividers flipped in the cycle they are first
+    read."""
+    rng = seeded("test_div_fault_capture", dut._log)
+    await start(dut)
+    await run_cases(dut, capture_cases(rng), "capture-cycle flips", rng)
+
+
+@cocotb.test()
+async def test_div_fault_alias(dut):
+    """Quotient and root flips that the divide and root relations alias."""
+    rng = seeded("test_div_fault_alias", dut._log)
+    await start(dut)
+    await run_cases(dut, alias_cases(rng), "aliasing flips", rng)
