@@ -86,9 +86,10 @@ module rdq_bdiv_res (
   // The divisor register holds the significand 4 bits up, which leaves its
   // residue unchanged. The reference residue is taken in E2 from the
   // unpacked significand, ahead of the register, so that a flip in the
-  // first step, which reads it, differs from it. The tree serves E2 and the
-  // tail, which comes before the next operation's E2. A square root never
-  // reads the register, so it is compared only for a divide.
+  // first step, which reads it, differs from it. The tree reads the
+  // register in the tail and the significand in every other cycle, so the
+  // start decode and the cancel stay off the path into it. A square root
+  // never reads the register, so it is compared only for a divide.
   wire [3:0] res_d_r;
 
   rdq_res #(
@@ -96,7 +97,7 @@ module rdq_bdiv_res (
       .SIGNED(0)
   ) u_d (
       .res_dec  (1'b0),
-      .res_value(res_start_e2 ? {5'd0, res_nsig1_e2} : res_d),
+      .res_value(res_tail ? res_d : {5'd0, res_nsig1_e2}),
       .res_out  (res_d_r),
       .res_mod3 ()
   );

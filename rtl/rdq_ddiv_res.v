@@ -70,11 +70,13 @@ module rdq_ddiv_res (
   // are taken in E2 from the unpacked coefficients, ahead of those
   // registers, so that a flip in the setup cycle differs from them. A digit
   // shift keeps a residue modulo 9, so the normalize shift needs no
-  // correction. The trees serve E2 and, for the compare with the registers,
-  // the first tail cycle, which comes before the next operation's E2. The
-  // references move to the held copies in the setup cycle, because the next
-  // operation's E2 can fall in this one's E4, while the multiple compares
-  // still read the divisor residue in E5.
+  // correction. The trees read the registers in the first tail cycle, for
+  // the compare, and the coefficients in every other cycle. The select comes
+  // from the count alone, so the start decode and the cancel stay off the
+  // path into the trees, and the first tail cycle always comes before the
+  // next operation's E2. The references move to the held copies in the
+  // setup cycle, because the next operation's E2 can fall in this one's E4,
+  // while the multiple compares still read the divisor residue in E5.
   wire [3:0] res_norm0_r;
   wire [3:0] res_norm1_r;
 
@@ -83,7 +85,7 @@ module rdq_ddiv_res (
       .SIGNED(0)
   ) u_norm0 (
       .res_dec  (1'b1),
-      .res_value(res_start_e2 ? res_coef0_e2 : res_norm0),
+      .res_value(res_tail ? res_norm0 : res_coef0_e2),
       .res_out  (res_norm0_r),
       .res_mod3 ()
   );
@@ -93,7 +95,7 @@ module rdq_ddiv_res (
       .SIGNED(0)
   ) u_norm1 (
       .res_dec  (1'b1),
-      .res_value(res_start_e2 ? res_coef1_e2 : res_norm1),
+      .res_value(res_tail ? res_norm1 : res_coef1_e2),
       .res_out  (res_norm1_r),
       .res_mod3 ()
   );
