@@ -1708,14 +1708,17 @@ operand residues, and the window's resolve is not.
 -------------------
 
 Each divider checks every divide and square root it computes with one residue
-relation between its operands and its final quotient and remainder, and with
-a compare of its held operand registers against residues captured when the
-operands arrived or in the first cycle the divider holds them. ``rdq_ddiv`` is
-checked modulo 9 by ``rdq_ddiv_res`` and ``rdq_bdiv`` modulo 15 by
-``rdq_bdiv_res``. The checks read the remainder after the last step, so the
-carry-save digits never enter the relation one step at a time. The trees sit
-on their own registered stages in the tail cycles and in E4 and E5, and read
-only existing flops, the tail adder's output and the quotient select.
+relation between its operands and its final quotient and remainder. Its held
+operand registers are compared with residues taken in E2 from the unpacked
+operands, ahead of those registers, and its final quotient or root with a
+running residue of the digits selected by the steps. ``rdq_ddiv`` is checked
+modulo 9 by ``rdq_ddiv_res`` and ``rdq_bdiv`` modulo 15 by ``rdq_bdiv_res``.
+The checks read the remainder after the last step, so the carry-save digits
+never enter the relation one step at a time. The trees sit on their own
+registered stages in E2, the tail cycles, E4 and E5, and read only the
+unpacked operands, existing flops, the tail adder's output and the quotient
+select. Each step's digit is registered in the check and added to the running
+residue one cycle later, off the step's critical path.
 
 An operation whose result comes from the special bundle, or whose quotient or
 root is zero, skips the recurrence and is not judged. Every other operation is
@@ -1738,9 +1741,12 @@ Signal                    Field                       Digits  Top digit  Wrap
 ========================  ==========================  ======  =========  =====================
 ``ddiv_rem_tl``           resolved remainder          37      -10^36     final sign
 ``ddiv_quo_t2``           selected quotient or root   36      10^35      none, below 10^36
+``unp0_coef_e2``          dividend or radicand        34      10^33      none
+``unp1_coef_e2``          divisor                     34      10^33      none
 ``ddiv_norm0_e3``         dividend or radicand        34      10^33      none
 ``ddiv_norm1_e3``         divisor                     34      10^33      none
 ``ddiv_mult_it``, k 1-9   multiple k of the divisor   35      10^34      none, below 10^35
+step digit                digit of one step, -9..9    1       10^j       none
 ========================  ==========================  ======  =========  =====================
 
 The top digit of the remainder weighs -10^36 when it is 9. The remainder is
@@ -1765,14 +1771,23 @@ Operation    Relation checked
 ===========  ===================================================================
 divide       x = r + d (q + n)
 root         x = r + (q + n) (q + n)
+both         q + n = sum of the selected digits, with the root's first digit
 ===========  ===================================================================
 
-Here x and d are the captured residues, r the residue of the signed resolved
-remainder, q the residue of the selected quotient and n the remainder's sign
-bit (1 when negative), because a negative remainder selects the quotient one
-unit lower. The check keeps its own registered copy of n from the tail adder,
-so a flip of the divider's select flop ``ddiv_rem_neg_t2`` fails the
-relation.
+Here x and d are the residues of the unpacked coefficients, r the residue of
+the signed resolved remainder, q the residue of the selected quotient and n
+the remainder's sign bit (1 when negative), because a negative remainder
+selects the quotient one unit lower. The check keeps its own registered copy
+of n from the tail adder, so a flip of the divider's select flop
+``ddiv_rem_neg_t2`` fails the relation.
+
+The uncorrected quotient or root is the sum of its signed digits, each at a
+power of ten, so modulo 9 it is the plain sum of the digits. The digit sum
+starts at the root's first digit from the table, or at 0 for a divide. A
+digit -k is written into ``ddiv_quo_it`` as 10 - k and into ``ddiv_quom_it``
+as 9 - k, and the check adds the latter, which is -k modulo 9. The digit sum
+sees a flip in the quotient or root registers whatever the divisor, because
+it never reads them.
 
 The held operands are compared as listed below. A root never reads the second
 operand, whose normalize shift may drop digits, so its divisor and multiples
@@ -1781,8 +1796,8 @@ are not compared.
 =============================  ===================================  ==========
 Register                       Must equal                           Operations
 =============================  ===================================  ==========
-``ddiv_norm0_e3``              x                                    all
-``ddiv_norm1_e3``              d                                    divide
+``ddiv_norm0_e3``              x, from ``unp0_coef_e2``             all
+``ddiv_norm1_e3``              d, from ``unp1_coef_e2``             divide
 ``ddiv_mult_it`` field k       k d                                  divide
 =============================  ===================================  ==========
 
@@ -1792,13 +1807,20 @@ N = 18 or 36 for a divide and 16 or 34 for a root. The nine multiples share
 three residue trees, each split in two halves with a register between, so each
 group of three is compared one cycle after its trees read it. The next
 operation can load new multiples and a new divisor residue at the end of E5 at
-the earliest, after the last of them is read. The check runs in the cycles
-listed below.
+the earliest, after the last of them is read. The two operand trees read the
+held registers in the first tail cycle and the unpacked coefficients in every
+other cycle, so their select comes from the count alone. The first tail
+cycle always comes before the next operation's E2. The residues taken in E2
+move to the held copies in the setup cycle, because the next operation's E2
+can fall in this one's E4. The check runs in the cycles listed below.
 
 =================  ===========  ================================================
 Cycle              Count        Work
 =================  ===========  ================================================
-setup              0            x and d captured from the held operands
+E2                 before 0     x and d taken from the unpacked coefficients
+setup              0            x and d copied to the held residues, digit sum
+                                started
+steps              2 to N + 1   digit of the previous step added to the sum
 tail, first        k - 5        residue of the resolved remainder registered,
                                 remainder sign copied, held operands compared,
                                 halves of multiples 1 to 3 registered
@@ -1806,7 +1828,7 @@ tail, second       k - 4        multiples 1 to 3 compared, halves of 4 to 6
                                 registered, residue of the selected quotient
                                 registered
 E4                 k - 3        multiples 4 to 6 compared, halves of 7 to 9
-                                registered, relation evaluated
+                                registered, relations evaluated
 E5                 k - 2        multiples 7 to 9 compared, report registered
                                 to ``ddiv_chk_e6``
 E6                 k - 1        report
@@ -1818,14 +1840,16 @@ E6                 k - 1        report
 Every field is read in 4-bit groups, and 2^w is 1 modulo 15 only when 4
 divides w. The fields are listed below.
 
-==================  ==========================  ====  =======  =====================
-Signal              Field                       Bits  Top bit  Wrap
-==================  ==========================  ====  =======  =====================
-``unp0_nsig_e2``    dividend or radicand        113   2^112    none
-``bdiv_rem``        resolved remainder          118   -2^117   final sign
-``bdiv_quot``       selected quotient or root   116   2^115    none, below 1
-``bdiv_d``          divisor, 4 bits up          118   2^117    none
-==================  ==========================  ====  =======  =====================
+==================  ==========================  ====  ==========  =====================
+Signal              Field                       Bits  Top bit     Wrap
+==================  ==========================  ====  ==========  =====================
+``unp0_nsig_e2``    dividend or radicand        113   2^112       none
+``unp1_nsig_e2``    divisor                     113   2^112       none
+``bdiv_rem``        resolved remainder          118   -2^117      final sign
+``bdiv_quot``       selected quotient or root   116   2^115       none, below 1
+``bdiv_d``          divisor, 4 bits up          118   2^117       none
+step digit          digit of step c, -2..2      2     2^(115-2c)  none
+==================  ==========================  ====  ==========  =====================
 
 The remainder is kept in carry-save form (``bdiv_ws``, ``bdiv_wc``) with 2
 integer and 116 fraction bits. Each step drops the carry out of bit 117, and
@@ -1846,12 +1870,21 @@ Operation    Relation checked
 ===========  ===================================================================
 divide       2^s x = r + d (q + n)
 root         2^s x = r + (q + n) (q + n)
+both         q + n = sum of s(c) 2^(114 - 2c) over the steps c, with the root's
+             table start k 2^112
 ===========  ===================================================================
 
-Here x and d are the captured residues of the significands, s is 3 or 2 as
+Here x and d are the residues of the unpacked significands, s is 3 or 2 as
 above, r the residue of the signed resolved remainder, q that of the selected
 quotient and n the remainder's sign. The held divisor ``bdiv_d`` must equal d
-for a divide. A root never reads it.
+for a divide. A root never reads it. The tree that reads it in the tail
+reads ``unp1_nsig_e2`` in every other cycle.
+
+The digit s(c) of step c lands at bit 114 - 2c of ``bdiv_q`` or ``bdiv_qm``,
+which weighs 4 modulo 15 for an even c and 1 for an odd one. A digit -1 or -2
+is added as 14 or 13. The digit sum starts at k, the table start of a root
+(2^112 is 1 modulo 15), or at 0 for a divide, and never reads the quotient
+registers, so it sees a flip in them whatever the divisor.
 
 Count c of the divider is cycle IS + 3 + c. The steps run at counts 0 to 57
 (2 to 57 for a root), and the tail is count 58, in which the bundle loads. The
@@ -1860,12 +1893,14 @@ check runs in the cycles listed below.
 =================  ===========  ================================================
 Cycle              Count        Work
 =================  ===========  ================================================
-E2                 before 0     x and s captured
-first step         0            d captured from the held divisor
+E2                 before 0     x, s and d taken from the unpacked
+                                significands, digit sum started
+steps              1 to 58      digit of the previous step added to the sum
+                                (3 to 58 for a root)
 tail               58           residues of the resolved remainder, the selected
                                 quotient and the held divisor registered with
                                 the remainder sign
-E4                 after 58     relation and divisor compare evaluated,
+E4                 after 58     relations and divisor compare evaluated,
                                 registered for E5
 E5                              registered to ``bdiv_chk_e6``
 E6                              report
@@ -1882,8 +1917,8 @@ k - 5 is the first tail cycle of the decimal divider.
 ============================================  ====  ===========================
 Flop                                          Bits  Holds the operation's data
 ============================================  ====  ===========================
-``u_div.u_ddiv.ddiv_norm0_e3``                136   counts 1 to k - 5
-``u_div.u_ddiv.ddiv_norm1_e3``                136   counts 1 to k - 5
+``u_div.u_ddiv.ddiv_norm0_e3``                136   counts 0 to k - 5
+``u_div.u_ddiv.ddiv_norm1_e3``                136   counts 0 to k - 5
 ``u_div.u_ddiv.ddiv_mult_it``                 1260  counts 1 to k - 3
 ``u_div.u_ddiv.ddiv_rem_dig_it``              148   counts 1 to k - 5
 ``u_div.u_ddiv.ddiv_rem_car_it``              36    counts 1 to k - 5
@@ -1894,7 +1929,7 @@ Flop                                          Bits  Holds the operation's data
 ``u_div.u_bdiv.bdiv_wc``                      118   counts 0 to 58
 ``u_div.u_bdiv.bdiv_q``                       118   counts 0 to 58
 ``u_div.u_bdiv.bdiv_qm``                      118   counts 0 to 58
-``u_div.u_bdiv.bdiv_d``                       118   counts 1 to 58
+``u_div.u_bdiv.bdiv_d``                       118   counts 0 to 58
 ============================================  ====  ===========================
 
 These are 2,595 flops, 2,005 in the decimal and 590 in the binary divider.
@@ -1902,7 +1937,7 @@ During the steps ``ddiv_quo_it`` and ``ddiv_quom_it`` (and ``bdiv_q`` and
 ``bdiv_qm``) replace each other on a negative or zero digit, so a flip there
 can be overwritten before it reaches the result, and it is then harmless.
 After the last step only the selected register reaches the result and the
-check. The checks hold 98 flops of their own. The 1,099 flops that no residue
+check. The checks hold 129 flops of their own. The 1,099 flops that no residue
 covers are listed below. The hand-over bundle is covered by the adder's check
 once it enters E4.
 
@@ -1932,14 +1967,15 @@ which is never 0 modulo 9 or 15, so a flip in a held operand is always
 reported, and so is a flip in the remainder that leaves it within its range.
 A flip in the top digits or bits of the remainder during the steps can push it
 out of range, and the extra wraps that follow enter the relation and can
-cancel the flip. A flip in the quotient moves the relation by d times the
-flip, so it is missed when the divisor is 0 modulo 9 (decimal) or 15
-(binary). A flip delta in the root moves it by delta (2S + delta), so it is
-missed when 2S + delta is 0 modulo the check. A flip in the held multiples or
-the held divisor is reported even when it aliases in the relation, because
-the held compare does not depend on the quotient. A flip of a held operand in
-its capture cycle (count 0) enters both the capture and the first use, so it
-is not seen.
+cancel the flip. A flip in the quotient moves the divide relation by d times
+the flip, which is 0 when the divisor is 0 modulo 9 (decimal) or 15 (binary),
+and a flip delta in the root moves the root relation by delta (2S + delta).
+Both are still reported, because the quotient or root then differs from the
+digit sum by the flip itself. A flip in the held multiples or the held
+divisor is reported even when it aliases in the relation, because the held
+compare does not depend on the quotient. A flip of a held operand in the
+cycle it is first read (count 0) is reported, because its reference residue
+was taken in E2 from the unpacked operand.
 
 10.7  Coverage summary
 ----------------------
@@ -1959,12 +1995,12 @@ Unit                               Residue  Parity  Checks  Neither  Total
 ``rdq_add``                            759       0     249      551   1,559
 ``rdq_bmul``                         3,606       0     305    2,259   6,170
 ``rdq_dmul``                         3,782       0     263    2,881   6,926
-``rdq_div``                          2,595       0      98    1,099   3,792
+``rdq_div``                          2,595       0     129    1,099   3,823
 ``rdq_unp`` (three instances)            0       0       0      879     879
 ``rdq_aln``                              0       0       0      908     908
 ``rdq_rnd``                              0       0       0      864     864
 ``rdq_rst_sync``                         0       0       0        2       2
-all                                 10,742   8,982   1,156   17,546  38,426
+all                                 10,742   8,982   1,187   17,546  38,457
 =================================  =======  ======  ======  =======  ======
 
 The operand unpack, the aligner, the rounder and the pack hold no check,

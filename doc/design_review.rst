@@ -477,7 +477,8 @@ way before the work began. Its findings are listed below as rows C1 to C5.
      - unit tests ``test_bmul_res`` (``test_res_inject_zero_residue``),
        ``test_xcv_res`` (``test_xcv_res_zero_residue``), ``test_dmul``
        (``test_residue_inject_held``) and ``test_div_fault``
-       (``test_div_fault_decimal``, ``test_div_fault_binary``), and
+       (``test_div_fault_decimal``, ``test_div_fault_binary``,
+       ``test_div_fault_alias``), and
        ``test_top_err_residue`` (``test_residue_decimal_multiplier``,
        ``test_residue_divider_precise``)
    * - C4

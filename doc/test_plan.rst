@@ -143,8 +143,9 @@ in ``make test``.
      - unit ``bdiv`` (``test_div_fault``, built with ``RDQ_FAULT_RUN``), the
        check bits in every cycle of the ``ddiv`` and ``bdiv`` benches, and
        ``a_chk_quiet`` in every top-level test
-     - the report in the E6 cycle of a flipped operation, none where the
-       operands predict an alias or a cancel drops it
+     - the report in the E6 cycle of a flipped operation, also where the
+       divide or root relation aliases or a held operand flips in the cycle
+       it is first read, and none where a cancel drops it
    * - Parity and error traps of the issue unit
      - ``test_top_iss_errors``, unit ``iss_ctl`` (``test_pass_parity``,
        ``test_pass_parity_carried``)
@@ -1224,9 +1225,12 @@ else.
        flushes in E4 and E5
    * - ``bdiv``
      - ``test_div_fault`` (``test_div_fault_decimal``,
-       ``test_div_fault_binary``), built with ``RDQ_FAULT_RUN``
-     - every covered group of both dividers, no report where the operands
-       predict an alias, and a cancel in the hand-over cycle or in E5
+       ``test_div_fault_binary``, ``test_div_fault_capture``,
+       ``test_div_fault_alias``), built with ``RDQ_FAULT_RUN``
+     - every covered group of both dividers, held operands flipped in the
+       cycle the divider first reads them, quotient and root flips with a
+       divisor or 2S + delta of 0 modulo the check, and a cancel in the
+       hand-over cycle or in E5
    * - ``rf``
      - ``test_rf_parity`` (``test_reg_parity_ports``, ``test_load_parity``),
        ``test_rf_fault`` (16 tests), built with ``RDQ_FAULT_RUN``
