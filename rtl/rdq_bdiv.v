@@ -494,6 +494,7 @@ module rdq_bdiv (
       .res_digit_pos(bdiv_digit_pos),
       .res_digit_neg(bdiv_digit_neg),
       .res_digit_two(bdiv_digit_two),
+      .res_pretail  (bdiv_busy & (bdiv_count == BDIV_LAST - 6'd1)),
       .res_tail     (bdiv_tail),
       .res_finish   (bdiv_finish),
       .res_cancel   (iss_div_cancel),

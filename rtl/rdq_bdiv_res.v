@@ -14,6 +14,7 @@ module rdq_bdiv_res (
     res_digit_pos,
     res_digit_neg,
     res_digit_two,
+    res_pretail,
     res_tail,
     res_finish,
     res_cancel,
@@ -42,6 +43,7 @@ module rdq_bdiv_res (
   input wire res_digit_pos;
   input wire res_digit_neg;
   input wire res_digit_two;
+  input wire res_pretail;
   input wire res_tail;
   input wire res_finish;
   input wire res_cancel;
@@ -87,9 +89,20 @@ module rdq_bdiv_res (
   // residue unchanged. The reference residue is taken in E2 from the
   // unpacked significand, ahead of the register, so that a flip in the
   // first step, which reads it, differs from it. The tree reads the
-  // register in the tail and the significand in every other cycle, so the
-  // start decode and the cancel stay off the path into it. A square root
-  // never reads the register, so it is compared only for a divide.
+  // register in the tail and the significand in every other cycle, with a
+  // select registered in the cycle before, so that no decode sits in front
+  // of the 118-bit select. A square root never reads the register, so it is
+  // compared only for a divide.
+  reg res_read_held;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_read_held <= 1'b0;
+    end else begin
+      res_read_held <= res_pretail & ~res_cancel;
+    end
+  end
+
   wire [3:0] res_d_r;
 
   rdq_res #(
@@ -97,7 +110,7 @@ module rdq_bdiv_res (
       .SIGNED(0)
   ) u_d (
       .res_dec  (1'b0),
-      .res_value(res_tail ? res_d : {5'd0, res_nsig1_e2}),
+      .res_value(res_read_held ? res_d : {5'd0, res_nsig1_e2}),
       .res_out  (res_d_r),
       .res_mod3 ()
   );

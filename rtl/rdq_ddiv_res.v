@@ -71,12 +71,23 @@ module rdq_ddiv_res (
   // registers, so that a flip in the setup cycle differs from them. A digit
   // shift keeps a residue modulo 9, so the normalize shift needs no
   // correction. The trees read the registers in the first tail cycle, for
-  // the compare, and the coefficients in every other cycle. The select comes
-  // from the count alone, so the start decode and the cancel stay off the
-  // path into the trees, and the first tail cycle always comes before the
-  // next operation's E2. The references move to the held copies in the
-  // setup cycle, because the next operation's E2 can fall in this one's E4,
-  // while the multiple compares still read the divisor residue in E5.
+  // the compare, and the coefficients in every other cycle. The select is a
+  // flop set in the cycle before, because the tail decode in front of the
+  // 136-bit select and the tree does not fit one cycle. The first tail cycle
+  // always comes before the next operation's E2. The references move to the
+  // held copies in the setup cycle, because the next operation's E2 can fall
+  // in this one's E4, while the multiple compares still read the divisor
+  // residue in E5.
+  reg res_read_held;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_read_held <= 1'b0;
+    end else begin
+      res_read_held <= res_pretail & ~res_cancel;
+    end
+  end
+
   wire [3:0] res_norm0_r;
   wire [3:0] res_norm1_r;
 
@@ -85,7 +96,7 @@ module rdq_ddiv_res (
       .SIGNED(0)
   ) u_norm0 (
       .res_dec  (1'b1),
-      .res_value(res_tail ? res_norm0 : res_coef0_e2),
+      .res_value(res_read_held ? res_norm0 : res_coef0_e2),
       .res_out  (res_norm0_r),
       .res_mod3 ()
   );
@@ -95,7 +106,7 @@ module rdq_ddiv_res (
       .SIGNED(0)
   ) u_norm1 (
       .res_dec  (1'b1),
-      .res_value(res_tail ? res_norm1 : res_coef1_e2),
+      .res_value(res_read_held ? res_norm1 : res_coef1_e2),
       .res_out  (res_norm1_r),
       .res_mod3 ()
   );
