@@ -1809,8 +1809,8 @@ group of three is compared one cycle after its trees read it. The next
 operation can load new multiples and a new divisor residue at the end of E5 at
 the earliest, after the last of them is read. The two operand trees read the
 held registers in the first tail cycle and the unpacked coefficients in every
-other cycle, so their select comes from the count alone. The first tail
-cycle always comes before the next operation's E2. The residues taken in E2
+other cycle, on a select registered in the cycle before. The first tail cycle
+always comes before the next operation's E2. The residues taken in E2
 move to the held copies in the setup cycle, because the next operation's E2
 can fall in this one's E4. The check runs in the cycles listed below.
 
@@ -1878,7 +1878,8 @@ Here x and d are the residues of the unpacked significands, s is 3 or 2 as
 above, r the residue of the signed resolved remainder, q that of the selected
 quotient and n the remainder's sign. The held divisor ``bdiv_d`` must equal d
 for a divide. A root never reads it. The tree that reads it in the tail
-reads ``unp1_nsig_e2`` in every other cycle.
+reads ``unp1_nsig_e2`` in every other cycle, on a select registered in the
+cycle before.
 
 The digit s(c) of step c lands at bit 114 - 2c of ``bdiv_q`` or ``bdiv_qm``,
 which weighs 4 modulo 15 for an even c and 1 for an odd one. A digit -1 or -2
@@ -1937,7 +1938,7 @@ During the steps ``ddiv_quo_it`` and ``ddiv_quom_it`` (and ``bdiv_q`` and
 ``bdiv_qm``) replace each other on a negative or zero digit, so a flip there
 can be overwritten before it reaches the result, and it is then harmless.
 After the last step only the selected register reaches the result and the
-check. The checks hold 129 flops of their own. The 1,099 flops that no residue
+check. The checks hold 131 flops of their own. The 1,099 flops that no residue
 covers are listed below. The hand-over bundle is covered by the adder's check
 once it enters E4.
 
@@ -1995,12 +1996,12 @@ Unit                               Residue  Parity  Checks  Neither  Total
 ``rdq_add``                            759       0     249      551   1,559
 ``rdq_bmul``                         3,606       0     305    2,259   6,170
 ``rdq_dmul``                         3,782       0     263    2,881   6,926
-``rdq_div``                          2,595       0     129    1,099   3,823
+``rdq_div``                          2,595       0     131    1,099   3,825
 ``rdq_unp`` (three instances)            0       0       0      879     879
 ``rdq_aln``                              0       0       0      908     908
 ``rdq_rnd``                              0       0       0      864     864
 ``rdq_rst_sync``                         0       0       0        2       2
-all                                 10,742   8,982   1,187   17,546  38,457
+all                                 10,742   8,982   1,189   17,546  38,459
 =================================  =======  ======  ======  =======  ======
 
 The operand unpack, the aligner, the rounder and the pack hold no check,

@@ -212,7 +212,7 @@ checks, and the silent count of the covered flops is the figure of interest.
 
 A flop that no line of ``covered.txt`` matches is unlisted and is not
 flipped. On this RTL these are the check flops of ``u_add.u_res`` (249 bits)
-and ``u_div.u_ddiv.u_res`` (89 bits) and the reset synchronizer (2 bits).
+and ``u_div.u_ddiv.u_res`` (90 bits) and the reset synchronizer (2 bits).
 
 Each flip runs after a reset of the block, so a fault is never combined
 with state left by an earlier one. A run ends at the first deviation,
