@@ -130,27 +130,19 @@ module rdq_rf_mem (
       mreq_tag   <= {RDQ_MTAG_W{1'b0}};
     end else if (mreq_open) begin
       mreq_valid <= mreq_take_store || mreq_take_load;
-      if (mreq_take_store) begin
-        mreq_write <= 1'b1;
-        mreq_size  <= sq_send_size;
-        mreq_tag   <= {RDQ_MTAG_W{1'b0}};
-      end else if (mreq_take_load) begin
-        mreq_write <= 1'b0;
-        mreq_size  <= lq_req_size;
-        mreq_tag   <= lq_req_tag;
+      if (mreq_take_store || mreq_take_load) begin
+        mreq_write <= mreq_take_store;
+        mreq_size  <= mreq_take_store ? sq_send_size : lq_req_size;
+        mreq_tag   <= mreq_take_store ? {RDQ_MTAG_W{1'b0}} : lq_req_tag;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (mreq_take_store) begin
-      mreq_addr  <= sq_send_addr;
-      mreq_wdata <= sq_send_data;
-      mreq_wpar  <= sq_send_par;
-    end else if (mreq_take_load) begin
-      mreq_addr  <= lq_req_addr;
-      mreq_wdata <= {RDQ_DATA_W{1'b0}};
-      mreq_wpar  <= {RDQ_PAR_W{1'b0}};
+    if (mreq_take_store || mreq_take_load) begin
+      mreq_addr  <= mreq_take_store ? sq_send_addr : lq_req_addr;
+      mreq_wdata <= mreq_take_store ? sq_send_data : {RDQ_DATA_W{1'b0}};
+      mreq_wpar  <= mreq_take_store ? sq_send_par : {RDQ_PAR_W{1'b0}};
     end
   end
 
