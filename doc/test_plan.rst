@@ -1126,6 +1126,60 @@ instead of forcing the check output.
        early. A deferred ``CHK``, the destination poisoned until a whole
        write.
 
+The module ``test_top_err_divider`` aims at the cases that section 10.6.3 of
+``doc/architecture.rst`` names as blind spots of the divider checks: a
+quotient or root flip whose change is a multiple of the modulus in the
+relation, and a held operand flipped in its capture count (count 0). Each
+test runs one divide or square root in a bench of its own. The quotient and
+root cases use exact results, so the remainder ends at zero and the quotient
+register flipped is the one selected. Before the flip each test reads the
+flop and fails unless it holds the expected operand, quotient or root, and
+a quotient case also fails if ``ddiv_rem_neg_t2`` is set in count k - 4.
+The precise tests run with the inexact trap enabled and expect ``CHK`` with
+``DDIV`` or ``BDIV``, and the deferred tests run without enables and expect
+a deferred ``CHK`` with the destination poisoned until a whole write. The
+tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Case
+   * - ``test_ddiv_quotient_alias_d128``, ``test_ddiv_quotient_alias_d64``
+     - A D128 ``DIV`` by 10^19 - 1 and a D64 ``DIV`` by 729, both 0 modulo
+       9, with bit 0 of a zero digit of ``ddiv_quo_it`` flipped in count
+       k - 5, inside the result's precision.
+   * - ``test_ddiv_root_alias_d64``, ``test_ddiv_root_alias_d128``
+     - A D64 ``SQRT`` of 31415^2 and a D128 ``SQRT`` of 1111111111111^2,
+       with a zero root digit of ``ddiv_quo_it`` raised by the delta for
+       which 2S + delta is 0 modulo 9, in count k - 5.
+   * - ``test_bdiv_quotient_alias``
+     - A B128 ``DIV`` of 2.8125 by 1.875 (significand 0 modulo 15), with a
+       zero bit of ``bdiv_q`` flipped in count 58.
+   * - ``test_bdiv_root_alias``
+     - A B128 ``SQRT`` of 49, with the zero bit of ``bdiv_q`` whose delta
+       makes 2S + delta 0 modulo 15 flipped in count 58. The quotient field
+       is taken as ``bdiv_q`` read in 4-bit groups from bit 0.
+   * - ``test_ddiv_divisor_capture_d64``, ``test_ddiv_divisor_capture_d128``,
+       ``test_ddiv_dividend_capture_d128``, ``test_ddiv_radicand_capture_d64``
+     - Bit 84 (digit 21) of ``ddiv_norm1_e3`` or ``ddiv_norm0_e3`` flipped
+       in count 0 of a D64 or D128 ``DIV`` or a D64 ``SQRT``.
+   * - ``test_ddiv_divisor_capture_exact``
+     - The same divisor flip in a D64 ``DIV`` of 8000000000001 x 125 by 8,
+       which the flipped divisor divides exactly, so no inexact trap keeps
+       a wrong quotient out of the register.
+   * - ``test_bdiv_divisor_capture``
+     - Bit 60 of ``bdiv_d`` flipped in count 0 of a B128 ``DIV`` of 10 by 3.
+   * - ``test_ddiv_quotient_alias_deferred``,
+       ``test_ddiv_root_alias_deferred``,
+       ``test_ddiv_divisor_capture_deferred``,
+       ``test_bdiv_quotient_alias_deferred``,
+       ``test_bdiv_root_alias_deferred``,
+       ``test_bdiv_divisor_capture_deferred``
+     - The D128 quotient and root, D64 divisor capture and the three binary
+       flips above on an operation that committed early.
+
 The module ``test_top_iss_errors`` drives the issue unit's error rules by
 forcing its error state. It flips E1 parity bits, forces ``par_q``,
 ``par_mask_q`` and ``chk_mask_q`` of an operation's entry, and raises

@@ -49,7 +49,11 @@ public_flat_rw -module "rdq_dmul" -var "dmul_x1"
 public_flat_rw -module "rdq_dmul" -var "dmul_acc_sum"
 public_flat_rw -module "rdq_dmul_fold" -var "fold_mag"
 public_flat_rw -module "rdq_ddiv" -var "ddiv_norm0_e3"
+public_flat_rw -module "rdq_ddiv" -var "ddiv_norm1_e3"
+public_flat_rw -module "rdq_ddiv" -var "ddiv_quo_it"
+public_flat_rw -module "rdq_ddiv" -var "ddiv_rem_neg_t2"
 public_flat_rw -module "rdq_bdiv" -var "bdiv_d"
+public_flat_rw -module "rdq_bdiv" -var "bdiv_q"
 public_flat_rw -module "rdq_bdiv" -var "bdiv_ws"
 
 // Forced flops and nets

@@ -172,6 +172,11 @@ class FaultInjector:
         """Integer value of a flop or net, None while it holds X or Z."""
         return read(self.handle(path))
 
+    async def enter(self, cycle=None):
+        """Move into a bench cycle, after its edge has loaded the flops, to
+        read them before a change in the same cycle."""
+        return await self._enter(cycle)
+
     async def _enter(self, cycle):
         """Move to OFFSET_PS into the given bench cycle, or into the cycle
         under way when cycle is None."""
