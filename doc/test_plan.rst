@@ -1127,19 +1127,20 @@ instead of forcing the check output.
        early. A deferred ``CHK``, the destination poisoned until a whole
        write.
 
-The module ``test_top_err_divider`` aims at the cases that section 10.6.3 of
-``doc/architecture.rst`` names as blind spots of the divider checks: a
-quotient or root flip whose change is a multiple of the modulus in the
-relation, and a held operand flipped in its capture count (count 0). Each
-test runs one divide or square root in a bench of its own. The quotient and
-root cases use exact results, so the remainder ends at zero and the quotient
-register flipped is the one selected. Before the flip each test reads the
-flop and fails unless it holds the expected operand, quotient or root, and
-a quotient case also fails if ``ddiv_rem_neg_t2`` is set in count k - 4.
-The precise tests run with the inexact trap enabled and expect ``CHK`` with
-``DDIV`` or ``BDIV``, and the deferred tests run without enables and expect
-a deferred ``CHK`` with the destination poisoned until a whole write. The
-tests are listed below.
+The module ``test_top_err_divider`` holds the flips that the divider's
+residue relations alone cannot see: a quotient or root flip whose change in
+the relation is a multiple of the modulus, and a held operand flipped in
+count 0, the first cycle the divider reads it. Section 10.6.3 of
+``doc/architecture.rst`` gives the checks that report them. Each test runs
+one divide or square root, or two back to back, in a bench of its own. The
+quotient and root cases use exact results, so the remainder ends at zero and
+the quotient register flipped is the one selected. Before the flip each test
+reads the flop and fails unless it holds the expected operand, quotient or
+root, and a decimal quotient case also fails if ``ddiv_rem_neg_t2`` is set
+in count k - 4. The precise tests run with the inexact trap enabled and
+expect ``CHK`` with ``DDIV`` or ``BDIV``. The deferred tests run without
+enables and expect a deferred ``CHK`` with the destination poisoned until a
+whole write. The tests are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1180,6 +1181,15 @@ tests are listed below.
        ``test_bdiv_divisor_capture_deferred``
      - The D128 quotient and root, D64 divisor capture and the three binary
        flips above on an operation that committed early.
+   * - ``test_ddiv_pair_quotient_first``, ``test_bdiv_pair_quotient_first``
+     - Two D128 or B128 divides back to back without enables, the quotient
+       alias in the first. Deferred ``CHK`` for the first, and the second
+       is discarded.
+   * - ``test_ddiv_pair_capture_second``, ``test_bdiv_pair_capture_second``
+     - Two D64 or B128 divides back to back without enables, the held
+       divisor of the second flipped at its count 0. The first commits
+       clean and the second gives a deferred ``CHK``. Each run logs the
+       spacing of the two IS cycles in a ``PAIR`` line.
 
 The module ``test_top_iss_errors`` drives the issue unit's error rules by
 forcing its error state. It flips E1 parity bits, forces ``par_q``,

@@ -20,17 +20,18 @@ CHK_DDIV = DEFS["RDQ_CHK_DDIV"]
 CHK_BDIV = DEFS["RDQ_CHK_BDIV"]
 
 # Register plan
-DIVIDEND, DIVISOR, ONE, RESULT = 1, 2, 7, 12
+DIVIDEND, DIVISOR, ONE, RESULT, OTHER_RESULT = 1, 2, 7, 12, 13
 MEMORY = 0x7400
 
 # ----------------------------------------------------------------------------
 # Flops and counts
 # ----------------------------------------------------------------------------
 # Names below rdq_top and counts from doc/architecture.rst section 10.6.
-# Count c of either divider is cycle IS + 3 + c, and both capture the
-# residues of their held operands at count 0. The decimal quotient register
-# is final in the first tail count k - 5 and is selected by the remainder
-# sign at k - 4. The binary quotient is final in the tail count 58.
+# Count c of either divider is cycle IS + 3 + c. The held operand registers
+# are first read at count 0, which was the cycle their residues were
+# captured in before those moved to E2. The decimal quotient register is
+# final in the first tail count k - 5 and is selected by the remainder sign
+# at k - 4. The binary quotient is final in the tail count 58.
 QUOTIENT_DIGITS  = "u_div.u_ddiv.ddiv_quo_it"
 REMAINDER_SIGN   = "u_div.u_ddiv.ddiv_rem_neg_t2"
 DECIMAL_DIVIDEND = "u_div.u_ddiv.ddiv_norm0_e3"
@@ -97,7 +98,7 @@ D128_ROOT  = decimal_case("D128 SQRT root", OP.SQRT, FMT.D128, 1111111111111 ** 
                           QUOTIENT_DIGITS, 1111111111111)
 B128_ROOT  = binary_case("B128 SQRT root", OP.SQRT, 49, 0, QUOTIENT_BITS, 7)
 
-# Held operands in their capture count
+# Held operands at count 0
 # Bit 84 is digit 21 of a normalized decimal operand, a zero digit of every
 # operand below, and the bit of the campaign's silent divisor flip.
 D64_DIVISOR_CAPTURE   = decimal_case("D64 DIV divisor capture", OP.DIV, FMT.D64, 1234567, 8091,
@@ -193,8 +194,8 @@ def choose_binary(case, value):
 
 
 def check_capture(case, value):
-    """A held operand in its capture count must hold the operand, with the
-    flipped bit clear."""
+    """A held operand at count 0 must hold the operand, with the flipped bit
+    clear."""
     if case.fmt == FMT.B128:
         odd = odd_part(value)[0] if value else 0
         held = str(odd)
@@ -219,10 +220,10 @@ def flip_count(case):
 # ----------------------------------------------------------------------------
 # Runner
 # ----------------------------------------------------------------------------
-def operation(case):
+def operation(case, dst=RESULT):
     if case.opcode == OP.SQRT:
-        return unary(OP.SQRT, case.fmt, RM.RNE, DIVIDEND, RESULT)
-    return arith(OP.DIV, case.fmt, RM.RNE, DIVIDEND, DIVISOR, RESULT)
+        return unary(OP.SQRT, case.fmt, RM.RNE, DIVIDEND, dst)
+    return arith(OP.DIV, case.fmt, RM.RNE, DIVIDEND, DIVISOR, dst)
 
 
 def younger(count, first=20):
@@ -341,6 +342,50 @@ async def run_deferred(dut, name, case):
     await bench.finish()
 
 
+def issue_seen(bench, faults, instr):
+    """IS cycle of instr, or None when it was discarded before its IS."""
+    tag = faults.tag_of(instr)
+    accepted = bench.scoreboard.accept_cycles.get(id(instr))
+    cycle = faults.issued.get(tag)
+    return cycle if tag is not None and cycle is not None and cycle >= accepted else None
+
+
+async def run_pair(dut, name, case, flipped):
+    """Two divides of one case back to back without enables, the flip in
+    the first or the second, so that the second divide's operand residues
+    are taken while the first one's check runs. A second divide behind a
+    failing first one is discarded, before or after its IS."""
+    bench = await open_bench(dut, name)
+    faults = FaultInjector(bench)
+    setup = move_in(DIVIDEND, case.dividend) + move_in(ONE, decimal_finite(D64, 0, 1, 0))
+    if case.divisor:
+        setup += move_in(DIVISOR, case.divisor)
+    await bench.run(setup)
+
+    first, second = operation(case, OTHER_RESULT), operation(case, RESULT)
+    pair = (first, second)
+    target = pair[flipped]
+    target.error = Deferred()
+    target.note = f"{case.name}, divider flop flipped, divide {flipped + 1} of a pair"
+    pair[1 - flipped].note = f"{case.name}, clean divide {2 - flipped} of a pair"
+    board = bench.scoreboard
+    traps = board.traps
+    bench.push([first, second] + younger(4))
+    await flip_divider(bench, faults, case, target)
+    await bench.drain()
+    issued = [issue_seen(bench, faults, instr) for instr in pair]
+    spacing = issued[1] - issued[0] if None not in issued else None
+    bench.log.info(f"PAIR case={case.name} issued={issued[0]},{issued[1]} spacing={spacing}")
+    bench.check(board.traps >= traps + 1, f"{case.name}: no trap predicted")
+    bench.check(bool(bench.model.bad[target.dst]), f"{case.name}: destination not poisoned "
+                f"in the model")
+
+    bench.l1.preload(MEMORY + 0x100, 0x55, 16)
+    await bench.run([load(FMT.D128, MEMORY + 0x100, target.dst, note="whole write")]
+                    + read_out(RESULT) + read_out(OTHER_RESULT))
+    await bench.finish()
+
+
 # ----------------------------------------------------------------------------
 # Quotient and root aliases, precise
 # ----------------------------------------------------------------------------
@@ -385,12 +430,12 @@ async def test_bdiv_root_alias(dut):
 
 
 # ----------------------------------------------------------------------------
-# Held operands in their capture count, precise
+# Held operands at count 0, precise
 # ----------------------------------------------------------------------------
 @cocotb.test()
 async def test_ddiv_divisor_capture_d64(dut):
     """A D64 divide whose held normalized divisor is flipped at count 0, the
-    cycle its residue is captured, traps with CHK and DDIV."""
+    first cycle the divider reads it, traps with CHK and DDIV."""
     await run_precise(dut, "test_ddiv_divisor_capture_d64", D64_DIVISOR_CAPTURE)
 
 
@@ -424,8 +469,8 @@ async def test_ddiv_radicand_capture_d64(dut):
 
 @cocotb.test()
 async def test_bdiv_divisor_capture(dut):
-    """A B128 divide whose held divisor is flipped at count 0, the cycle its
-    residue is captured, traps with CHK and BDIV."""
+    """A B128 divide whose held divisor is flipped at count 0, the first
+    cycle the divider reads it, traps with CHK and BDIV."""
     await run_precise(dut, "test_bdiv_divisor_capture", B128_DIVISOR_CAPTURE)
 
 
@@ -467,3 +512,32 @@ async def test_bdiv_root_alias_deferred(dut):
 async def test_bdiv_divisor_capture_deferred(dut):
     """The B128 divisor capture flip on a divide that committed early."""
     await run_deferred(dut, "test_bdiv_divisor_capture_deferred", B128_DIVISOR_CAPTURE)
+
+
+# ----------------------------------------------------------------------------
+# Back-to-back divides, deferred
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def test_ddiv_pair_quotient_first(dut):
+    """Two D128 divides back to back, the quotient alias in the first."""
+    await run_pair(dut, "test_ddiv_pair_quotient_first", D128_QUOTIENT, 0)
+
+
+@cocotb.test()
+async def test_ddiv_pair_capture_second(dut):
+    """Two D64 divides back to back, the held divisor of the second flipped
+    at its count 0."""
+    await run_pair(dut, "test_ddiv_pair_capture_second", D64_DIVISOR_CAPTURE, 1)
+
+
+@cocotb.test()
+async def test_bdiv_pair_quotient_first(dut):
+    """Two B128 divides back to back, the quotient alias in the first."""
+    await run_pair(dut, "test_bdiv_pair_quotient_first", B128_QUOTIENT, 0)
+
+
+@cocotb.test()
+async def test_bdiv_pair_capture_second(dut):
+    """Two B128 divides back to back, the held divisor of the second flipped
+    at its count 0."""
+    await run_pair(dut, "test_bdiv_pair_capture_second", B128_DIVISOR_CAPTURE, 1)
