@@ -52,6 +52,13 @@ synth_files = $(or $(FILES),$($(patsubst rdq_%,%,$(1))_SRCS))
 # missing report or on negative slack by its estimate of the layout, and the
 # timing report is checked here as well. The notes on the clock are added
 # to the summary.
+#
+# The script's slack comes from report_estimate, which times each module
+# built apart on its own. FLOW-040 also times the whole netlist with the
+# estimate's wires, and can report a miss where report_estimate shows none
+# (met with 5.6 ps by the script, missed by 108 ps by FLOW-040, on the full
+# design at -effort high). Its verdict therefore fails the run as well, and a
+# missing or unparsed FLOW-040 line fails it too.
 define synth_run
 	@command -v $(SYNTH_TOOL) >/dev/null || \
 	    { echo "$(SYNTH_TOOL) is not installed, so synthesis cannot run"; exit 1; }
@@ -72,6 +79,19 @@ define synth_run
 	if [ -f $(SYNTH_DIR)/$(1)/summary.txt ]; then \
 	    grep -E '\[FLOW-04[0-2]\]' $(SYNTH_DIR)/$(1)/synth.log \
 	        | sed 's/^/note                   /' >> $(SYNTH_DIR)/$(1)/summary.txt || true; \
+	fi; \
+	result=$$(grep -E '\[FLOW-040\]' $(SYNTH_DIR)/$(1)/synth.log | tail -n 1 || true); \
+	if [ -z "$$result" ]; then \
+	    whole=missing; echo "no FLOW-040 line in $(SYNTH_DIR)/$(1)/synth.log"; status=1; \
+	elif echo "$$result" | grep -q ' is missed by '; then \
+	    whole=violated; echo "FLOW-040 reports the clock missed, see FLOW-046 in $(SYNTH_DIR)/$(1)/synth.log"; status=1; \
+	elif echo "$$result" | grep -q ' is met with '; then \
+	    whole=met; \
+	else \
+	    whole=unparsed; echo "FLOW-040 line not understood: $$result"; status=1; \
+	fi; \
+	if [ -f $(SYNTH_DIR)/$(1)/summary.txt ]; then \
+	    printf '%-22s %s\n' whole_setup $$whole >> $(SYNTH_DIR)/$(1)/summary.txt; \
 	fi; \
 	if ! grep -q '^Endpoint ' $(SYNTH_DIR)/$(1)/timing.rpt 2>/dev/null; then \
 	    echo "no timed path in $(SYNTH_DIR)/$(1)/timing.rpt"; status=1; \
