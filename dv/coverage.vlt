@@ -16,6 +16,8 @@ lint_off -rule UNOPTFLAT -file "*rtl/rdq_rnd_inc.v"
 lint_off -rule UNOPTFLAT -file "*rtl/rdq_ddiv_cpa.v"
 lint_off -rule UNOPTFLAT -file "*rtl/rdq_dmul_cpa.v"
 lint_off -rule UNOPTFLAT -file "*rtl/rdq_dmul_win.v"
+lint_off -rule UNOPTFLAT -file "*rtl/rdq_add_res.v"
+lint_off -rule UNOPTFLAT -file "*rtl/rdq_res.v"
 
 // Divider latency in a checker
 // The divider checkers look back over their fixed latencies (about 60 cycles
