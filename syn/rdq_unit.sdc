@@ -77,11 +77,13 @@ proc budget_delays {direction kind} {
 # delays of the unit on the other side, read from its synthesis, rounded
 # up to 50 ps.
 #
-# The two rows of rf_st_error are estimates that no synthesis has read yet.
-# The output row is the 1400 ps of the iss_flush row, plus 50 ps of wire
-# from the issue unit to the multipliers and 50 ps for the OR into the flush.
-# The input row stands for the head entry select, the word parity of both
-# copies and their reduction behind the flops of the register file.
+# The ports of the error checks are budgeted as pairs instead. The latest
+# arrival that the driver's output row allows must be no later than the
+# arrival that the taker's input row assumes, so that the two layouts
+# together fit one cycle. The driver's output figure plus the taker's input
+# figure must therefore reach 2243 ps, the period less the setup
+# uncertainty and one wire, where a flop input row counts as 100 ps. The
+# rows of the issue unit were kept and the other side was raised.
 set port_budgets {
     rdq_iss in  {block}      {issue_* retire_ready trap_ack}
         "host interface of the block"
@@ -102,7 +104,7 @@ set port_budgets {
     rdq_iss in  {flop}       {div_ec_valid div_ec_ok}
         "early-commit decision flops of the divide engine"
     rdq_iss in  {logic 300}  {eng_chk_e6}
-        "check result flops of the engines and the OR at the top"
+        "check result flops of the engines, gathered at the top"
     rdq_iss in  {flop}       {add_chk_e8}
         "check result flop of the adder"
     rdq_iss out {block}      {issue_ready retire_* iss_obs_*}
@@ -146,28 +148,38 @@ set port_budgets {
         "reset synchronizer flop"
     rdq_rf  in  {logic 750}  {rf_raddr*}
         "IS issue decision and source select"
-    rdq_rf  in  {logic 650}  {rf_wen0 rf_waddr0 rf_wdata0 rf_wpar0}
+    rdq_rf  in  {logic 650}  {rf_wen0 rf_waddr0 rf_wdata0}
         "commit select at the completion buffer head"
+    rdq_rf  in  {logic 1200} {rf_wpar0}
+        "latest arrival that the issue unit's row of port 0 allows"
     rdq_rf  in  {logic 350}  {rf_wen1 rf_waddr1}
         "divide engine write-back select"
-    rdq_rf  in  {logic 1750} {rf_wdata1 rf_wpar1}
+    rdq_rf  in  {logic 1750} {rf_wdata1}
         "E8 pack of the divide result, passed through the issue unit"
-    rdq_rf  in  {logic 950}  {iss_ld_* iss_st_*}
+    rdq_rf  in  {logic 2100} {rf_wpar1}
+        "latest arrival that the issue unit's row of port 1 allows"
+    rdq_rf  in  {logic 950}  {iss_ld_* iss_st_alloc iss_st_addr iss_st_size iss_st_commit iss_st_data}
         "IS issue decision and commit of the issue unit"
+    rdq_rf  in  {logic 1550} {iss_st_par}
+        "latest arrival that the issue unit's row of the store queue allows"
     rdq_rf  in  {logic 750}  {iss_flush}
         "trap decision at the completion buffer head"
     rdq_rf  out {block}      {mreq_*}
         "memory interface of the block"
-    rdq_rf  out {logic 200}  {rf_rdata* rf_rpar*}
+    rdq_rf  out {logic 200}  {rf_rdata*}
         "operand forwarding into the E1 flops"
+    rdq_rf  out {logic 750}  {rf_rpar*}
+        "arrival of 1500 ps assumed by the issue unit"
     rdq_rf  out {logic 850}  {rf_lq_full rf_sq_full}
         "IS issue decision"
     rdq_rf  out {logic 250}  {rf_st_accept}
         "report queue placeholder completion"
-    rdq_rf  out {logic 1500} {rf_st_error}
-        "deferred error into iss_flush, the wire on, then the multiplier drop logic"
-    rdq_rf  out {logic 900}  {ldq_wb_*}
+    rdq_rf  out {logic 1850} {rf_st_error}
+        "arrival of 400 ps assumed by the issue unit"
+    rdq_rf  out {logic 900}  {ldq_wb_valid ldq_wb_index ldq_wb_data ldq_wb_error}
         "load write-back and forwarding into IS"
+    rdq_rf  out {logic 2150} {ldq_wb_par}
+        "flop arrival assumed by the issue unit"
 
     rdq_unp in  {flop}       {rst_n format_e1 data_e1}
         "E1 operand and control flops of the issue unit"
@@ -183,8 +195,10 @@ set port_budgets {
         "control line flops and E4 align flops"
     rdq_add in  {logic 500}  {mul_*}
         "engine result flops, the divide engine select and the OR at the top"
-    rdq_add out {logic 1350} {add_*}
+    rdq_add out {logic 1350} {add_*_e6}
         "E6 rounder case split"
+    rdq_add out {logic 2150} {add_chk_e8}
+        "flop arrival assumed by the issue unit"
 
     rdq_rnd in  {flop}       {rst_n iss_* add_*}
         "control line flops and E6 adder flops"
@@ -200,15 +214,19 @@ set port_budgets {
         "control line flops and E2 unpack flops"
     rdq_bmul in {logic 750}  {iss_flush}
         "trap decision at the completion buffer head"
-    rdq_bmul out {logic 1650} {bmul_*}
+    rdq_bmul out {logic 1650} {bmul_*_e4}
         "OR at the top, then the E4 compound adder first half"
+    rdq_bmul out {logic 1950} {bmul_chk_e6}
+        "arrival of 300 ps assumed by the issue unit for eng_chk_e6"
 
     rdq_dmul in {flop}       {rst_n iss_valid_e2 iss_opcode_e2 iss_format_e2 iss_rm_e2 iss_host_e2 unp*}
         "control line flops and E2 unpack flops"
     rdq_dmul in {logic 750}  {iss_flush}
         "trap decision at the completion buffer head"
-    rdq_dmul out {logic 1650} {dmul_*}
+    rdq_dmul out {logic 1650} {dmul_*_e4}
         "OR at the top, then the E4 compound adder first half"
+    rdq_dmul out {logic 1950} {dmul_chk_e6}
+        "arrival of 300 ps assumed by the issue unit for eng_chk_e6"
 
     rdq_div in  {flop}       {rst_n iss_valid_e2 iss_opcode_e2 iss_format_e2 iss_rm_e2 iss_host_e2 unp*}
         "control line flops and E2 unpack flops"
@@ -220,11 +238,12 @@ set port_budgets {
         "OR at the top, then the E4 compound adder first half"
     rdq_div out {logic 200}  {div_ec_*}
         "completion buffer early-commit state"
-    rdq_div out {logic 300}  {div_chk_e6}
-        "residue check report into the completion buffer error state"
+    rdq_div out {logic 1950} {div_chk_e6}
+        "arrival of 300 ps assumed by the issue unit for eng_chk_e6"
 }
 
-# Parts of rdq_iss and rdq_bmul, which are placed and routed apart.
+# Parts of rdq_iss, rdq_bmul, rdq_dmul and rdq_div, which are placed and
+# routed apart.
 # syn/part_budgets.tcl writes the rows of each unit from a synthesis of the
 # unit that keeps its parts, so they are not edited by hand.
 set iss_part_budgets {
@@ -618,92 +637,92 @@ set bmul_part_budgets {
     rdq_bmul_arr in  {logic 260}  {arr_acc_carry}                "driven by rdq_bmul"
     rdq_bmul_arr in  {logic 260}  {arr_acc_sum}                  "driven by rdq_bmul"
     rdq_bmul_arr out {logic 90}   {arr_low}                      "taken by rdq_bmul, u_fma, u_xcv"
-    rdq_bmul_arr in  {logic 260}  {arr_low_cin}                  "driven by rdq_bmul"
-    rdq_bmul_arr out {logic 430}  {arr_low_cout}                 "taken by rdq_bmul"
-    rdq_bmul_arr in  {logic 340}  {arr_mcand}                    "driven by rdq_bmul"
-    rdq_bmul_arr out {logic 680}  {arr_next_carry}               "taken by rdq_bmul"
-    rdq_bmul_arr out {logic 680}  {arr_next_sum}                 "taken by rdq_bmul"
-    rdq_bmul_arr in  {logic 350}  {arr_sel_neg}                  "driven by rdq_bmul"
-    rdq_bmul_arr in  {logic 630}  {arr_sel_one}                  "driven by rdq_bmul"
-    rdq_bmul_arr in  {logic 590}  {arr_sel_two}                  "driven by rdq_bmul"
-    rdq_bmul_fma out {logic 1700} {fma_chk_e6}                   "taken by port bmul_chk_e6[1]"
+    rdq_bmul_arr in  {logic 250}  {arr_low_cin}                  "driven by rdq_bmul"
+    rdq_bmul_arr out {logic 420}  {arr_low_cout}                 "taken by rdq_bmul"
+    rdq_bmul_arr in  {logic 350}  {arr_mcand}                    "driven by rdq_bmul"
+    rdq_bmul_arr out {logic 700}  {arr_next_carry}               "taken by rdq_bmul"
+    rdq_bmul_arr out {logic 700}  {arr_next_sum}                 "taken by rdq_bmul"
+    rdq_bmul_arr in  {logic 340}  {arr_sel_neg}                  "driven by rdq_bmul"
+    rdq_bmul_arr in  {logic 600}  {arr_sel_one}                  "driven by rdq_bmul"
+    rdq_bmul_arr in  {logic 580}  {arr_sel_two}                  "driven by rdq_bmul"
+    rdq_bmul_fma out {logic 2000} {fma_chk_e6}                   "taken by port bmul_chk_e6[1]"
     rdq_bmul_fma in  {logic 150}  {fma_class0_e2}                "driven by port unp0_class_e2[2]"
     rdq_bmul_fma in  {logic 150}  {fma_class1_e2}                "driven by port unp1_class_e2[2]"
     rdq_bmul_fma in  {logic 150}  {fma_class2_e2}                "driven by port unp2_class_e2[2]"
-    rdq_bmul_fma out {logic 460}  {fma_done}                     "taken by rdq_bmul"
+    rdq_bmul_fma out {logic 630}  {fma_done}                     "taken by rdq_bmul"
     rdq_bmul_fma out {logic 90}   {fma_exp}                      "taken by rdq_bmul"
-    rdq_bmul_fma in  {logic 560}  {fma_load}                     "driven by rdq_bmul"
+    rdq_bmul_fma in  {logic 770}  {fma_load}                     "driven by rdq_bmul"
     rdq_bmul_fma in  {logic 150}  {fma_nexp0_e2}                 "driven by port unp0_nexp_e2[15]"
     rdq_bmul_fma in  {logic 150}  {fma_nexp1_e2}                 "driven by port unp1_nexp_e2[15]"
     rdq_bmul_fma in  {logic 150}  {fma_nexp2_e2}                 "driven by port unp2_nexp_e2[15]"
     rdq_bmul_fma in  {logic 150}  {fma_nsig2_e2}                 "driven by port unp2_nsig_e2[112]"
     rdq_bmul_fma in  {logic 90}   {fma_prod_r}                   "driven by rdq_bmul"
-    rdq_bmul_fma in  {logic 2110} {fma_product}                  "driven by rdq_bmul"
+    rdq_bmul_fma in  {logic 2100} {fma_product}                  "driven by rdq_bmul"
     rdq_bmul_fma in  {logic 150}  {fma_rm_e2}                    "driven by port iss_rm_e2[2]"
-    rdq_bmul_fma out {logic 170}  {fma_sign}                     "taken by rdq_bmul"
+    rdq_bmul_fma out {logic 200}  {fma_sign}                     "taken by rdq_bmul"
     rdq_bmul_fma in  {logic 150}  {fma_sign0_e2}                 "driven by port unp0_sign_e2"
     rdq_bmul_fma in  {logic 150}  {fma_sign1_e2}                 "driven by port unp1_sign_e2"
     rdq_bmul_fma in  {logic 150}  {fma_sign2_e2}                 "driven by port unp2_sign_e2"
-    rdq_bmul_fma out {logic 170}  {fma_spec}                     "taken by rdq_bmul"
+    rdq_bmul_fma out {logic 180}  {fma_spec}                     "taken by rdq_bmul"
     rdq_bmul_fma out {logic 130}  {fma_spec_class}               "taken by rdq_bmul"
     rdq_bmul_fma out {logic 140}  {fma_spec_flags}               "taken by rdq_bmul"
-    rdq_bmul_fma out {logic 170}  {fma_spec_sign}                "taken by rdq_bmul"
+    rdq_bmul_fma out {logic 180}  {fma_spec_sign}                "taken by rdq_bmul"
     rdq_bmul_fma in  {logic 910}  {fma_start_e2}                 "driven by rdq_bmul"
-    rdq_bmul_fma out {logic 130}  {fma_sticky}                   "taken by rdq_bmul"
-    rdq_bmul_fma out {logic 140}  {fma_win}                      "taken by rdq_bmul"
+    rdq_bmul_fma out {logic 150}  {fma_sticky}                   "taken by rdq_bmul"
+    rdq_bmul_fma out {logic 150}  {fma_win}                      "taken by rdq_bmul"
     rdq_bmul_fma in  {logic 800}  {iss_flush}                    "driven by port iss_flush"
     rdq_bmul_fma in  {flop}       {rst_n}                        "reset synchronizer flop"
-    rdq_bmul_cvt out {logic 1740} {cvt_chk_e6}                   "taken by rdq_bmul"
+    rdq_bmul_cvt out {logic 2040} {cvt_chk_e6}                   "taken by rdq_bmul"
     rdq_bmul_cvt in  {logic 150}  {cvt_class_e2}                 "driven by port unp0_class_e2[2]"
     rdq_bmul_cvt in  {logic 150}  {cvt_coef_e2}                  "driven by port unp0_coef_e2[135]"
-    rdq_bmul_cvt in  {logic 470}  {cvt_done}                     "driven by rdq_bmul"
+    rdq_bmul_cvt in  {logic 690}  {cvt_done}                     "driven by rdq_bmul"
     rdq_bmul_cvt out {logic 60}   {cvt_exp}                      "taken by rdq_bmul"
     rdq_bmul_cvt in  {logic 150}  {cvt_exp_e2}                   "driven by port unp0_exp_e2[15]"
     rdq_bmul_cvt in  {logic 150}  {cvt_format_e2}                "driven by port iss_format_e2[2]"
     rdq_bmul_cvt in  {logic 150}  {cvt_host_e2}                  "driven by port iss_host_e2[63]"
     rdq_bmul_cvt in  {logic 150}  {cvt_opcode_e2}                "driven by port iss_opcode_e2[5]"
-    rdq_bmul_cvt out {logic 120}  {cvt_sign}                     "taken by rdq_bmul"
+    rdq_bmul_cvt out {logic 150}  {cvt_sign}                     "taken by rdq_bmul"
     rdq_bmul_cvt in  {logic 150}  {cvt_sign_e2}                  "driven by port unp0_sign_e2"
-    rdq_bmul_cvt out {logic 120}  {cvt_spec}                     "taken by rdq_bmul"
+    rdq_bmul_cvt out {logic 130}  {cvt_spec}                     "taken by rdq_bmul"
     rdq_bmul_cvt out {logic 80}   {cvt_spec_class}               "taken by rdq_bmul"
     rdq_bmul_cvt out {logic 70}   {cvt_spec_flags}               "taken by rdq_bmul"
-    rdq_bmul_cvt out {logic 110}  {cvt_spec_sign}                "taken by rdq_bmul"
-    rdq_bmul_cvt in  {logic 890}  {cvt_start_e2}                 "driven by rdq_bmul"
-    rdq_bmul_cvt in  {logic 500}  {cvt_step}                     "driven by rdq_bmul"
-    rdq_bmul_cvt out {logic 110}  {cvt_sticky}                   "taken by rdq_bmul"
+    rdq_bmul_cvt out {logic 170}  {cvt_spec_sign}                "taken by rdq_bmul"
+    rdq_bmul_cvt in  {logic 920}  {cvt_start_e2}                 "driven by rdq_bmul"
+    rdq_bmul_cvt in  {logic 420}  {cvt_step}                     "driven by rdq_bmul"
+    rdq_bmul_cvt out {logic 60}   {cvt_sticky}                   "taken by rdq_bmul"
     rdq_bmul_cvt out {logic 120}  {cvt_win}                      "taken by rdq_bmul"
     rdq_bmul_cvt in  {logic 800}  {iss_flush}                    "driven by port iss_flush"
     rdq_bmul_cvt in  {flop}       {rst_n}                        "reset synchronizer flop"
     rdq_bmul_xcv in  {logic 800}  {iss_flush}                    "driven by port iss_flush"
     rdq_bmul_xcv in  {flop}       {rst_n}                        "reset synchronizer flop"
-    rdq_bmul_xcv in  {logic 2110} {xcv_arr_high}                 "driven by rdq_bmul"
+    rdq_bmul_xcv in  {logic 2100} {xcv_arr_high}                 "driven by rdq_bmul"
     rdq_bmul_xcv in  {logic 1750} {xcv_arr_low}                  "driven by u_arr"
-    rdq_bmul_xcv out {logic 1740} {xcv_chk_e6}                   "taken by rdq_bmul"
-    rdq_bmul_xcv out {logic 1970} {xcv_chunk}                    "taken by rdq_bmul"
-    rdq_bmul_xcv out {logic 1970} {xcv_chunk_prev}               "taken by rdq_bmul"
-    rdq_bmul_xcv out {logic 70}   {xcv_cin}                      "taken by rdq_bmul"
+    rdq_bmul_xcv out {logic 2040} {xcv_chk_e6}                   "taken by rdq_bmul"
+    rdq_bmul_xcv out {logic 1990} {xcv_chunk}                    "taken by rdq_bmul"
+    rdq_bmul_xcv out {logic 1990} {xcv_chunk_prev}               "taken by rdq_bmul"
+    rdq_bmul_xcv out {logic 100}  {xcv_cin}                      "taken by rdq_bmul"
     rdq_bmul_xcv in  {logic 150}  {xcv_class_e2}                 "driven by port unp0_class_e2[2]"
     rdq_bmul_xcv out {logic 280}  {xcv_clear}                    "taken by rdq_bmul"
     rdq_bmul_xcv in  {logic 150}  {xcv_coef_e2}                  "driven by port unp0_coef_e2[135]"
-    rdq_bmul_xcv out {logic 440}  {xcv_done}                     "taken by rdq_bmul"
+    rdq_bmul_xcv out {logic 540}  {xcv_done}                     "taken by rdq_bmul"
     rdq_bmul_xcv out {logic 140}  {xcv_exp}                      "taken by rdq_bmul"
     rdq_bmul_xcv in  {logic 150}  {xcv_exp_e2}                   "driven by port unp0_exp_e2[13]"
     rdq_bmul_xcv in  {logic 150}  {xcv_format_e2}                "driven by port iss_format_e2[2]"
-    rdq_bmul_xcv out {logic 1950} {xcv_iter}                     "taken by rdq_bmul"
+    rdq_bmul_xcv out {logic 1970} {xcv_iter}                     "taken by rdq_bmul"
     rdq_bmul_xcv out {logic 70}   {xcv_mcand}                    "taken by rdq_bmul"
-    rdq_bmul_xcv in  {logic 120}  {xcv_mcand_held}               "driven by rdq_bmul"
+    rdq_bmul_xcv in  {logic 110}  {xcv_mcand_held}               "driven by rdq_bmul"
     rdq_bmul_xcv out {logic 320}  {xcv_mcand_load}               "taken by rdq_bmul"
     rdq_bmul_xcv in  {logic 150}  {xcv_nexp_e2}                  "driven by port unp0_nexp_e2[15]"
     rdq_bmul_xcv in  {logic 150}  {xcv_nsig_e2}                  "driven by port unp0_nsig_e2[112]"
     rdq_bmul_xcv in  {logic 150}  {xcv_opcode_e2}                "driven by port iss_opcode_e2[5]"
-    rdq_bmul_xcv out {logic 180}  {xcv_sign}                     "taken by rdq_bmul"
+    rdq_bmul_xcv out {logic 210}  {xcv_sign}                     "taken by rdq_bmul"
     rdq_bmul_xcv in  {logic 150}  {xcv_sign_e2}                  "driven by port unp0_sign_e2"
-    rdq_bmul_xcv out {logic 180}  {xcv_spec}                     "taken by rdq_bmul"
+    rdq_bmul_xcv out {logic 170}  {xcv_spec}                     "taken by rdq_bmul"
     rdq_bmul_xcv out {logic 80}   {xcv_spec_class}               "taken by rdq_bmul"
     rdq_bmul_xcv out {logic 140}  {xcv_spec_flags}               "taken by rdq_bmul"
-    rdq_bmul_xcv out {logic 180}  {xcv_spec_sign}                "taken by rdq_bmul"
-    rdq_bmul_xcv out {logic 180}  {xcv_sticky}                   "taken by rdq_bmul"
-    rdq_bmul_xcv in  {logic 170}  {xcv_take_e2}                  "driven by rdq_bmul"
+    rdq_bmul_xcv out {logic 120}  {xcv_spec_sign}                "taken by rdq_bmul"
+    rdq_bmul_xcv out {logic 190}  {xcv_sticky}                   "taken by rdq_bmul"
+    rdq_bmul_xcv in  {logic 200}  {xcv_take_e2}                  "driven by rdq_bmul"
     rdq_bmul_xcv out {logic 150}  {xcv_win}                      "taken by rdq_bmul"
 }
 set dmul_part_budgets {
@@ -726,7 +745,7 @@ set dmul_part_budgets {
     rdq_dmul_fma  out {logic 80}   {fma_spec_sign}                "taken by rdq_dmul"
     rdq_dmul_fma  in  {logic 1020} {fma_start_e2}                 "driven by rdq_dmul"
     rdq_dmul_fma  out {logic 940}  {fma_sub}                      "taken by u_fold, u_res"
-    rdq_dmul_fma  out {logic 1820} {fma_ystar}                    "taken by u_fold, u_res"
+    rdq_dmul_fma  out {logic 1830} {fma_ystar}                    "taken by u_fold, u_res"
     rdq_dmul_fma  out {logic 190}  {fma_zero_sign}                "taken by u_fold"
     rdq_dmul_fma  in  {logic 150}  {iss_format_e2}                "driven by port iss_format_e2[2]"
     rdq_dmul_fma  in  {logic 150}  {iss_rm_e2}                    "driven by port iss_rm_e2[2]"
@@ -780,28 +799,28 @@ set dmul_part_budgets {
     rdq_dmul_fold in  {logic 120}  {fold_floor_pos}               "driven by u_fma"
     rdq_dmul_fold in  {logic 310}  {fold_load}                    "driven by rdq_dmul"
     rdq_dmul_fold in  {logic 110}  {fold_low}                     "driven by rdq_dmul"
-    rdq_dmul_fold out {logic 60}   {fold_node_diff}               "taken by u_res"
+    rdq_dmul_fold out {logic 70}   {fold_node_diff}               "taken by u_res"
     rdq_dmul_fold in  {logic 210}  {fold_prod_nz}                 "driven by u_fma"
     rdq_dmul_fold out {logic 130}  {fold_sign}                    "taken by rdq_dmul"
     rdq_dmul_fold in  {logic 130}  {fold_sign_a}                  "driven by u_fma"
     rdq_dmul_fold in  {logic 180}  {fold_sign_p}                  "driven by u_fma"
     rdq_dmul_fold out {logic 60}   {fold_sticky}                  "taken by rdq_dmul"
     rdq_dmul_fold in  {logic 440}  {fold_sub}                     "driven by u_fma"
-    rdq_dmul_fold out {logic 1880} {fold_sum}                     "taken by u_res"
+    rdq_dmul_fold out {logic 1890} {fold_sum}                     "taken by u_res"
     rdq_dmul_fold out {logic 90}   {fold_sum_carry}               "taken by u_res"
     rdq_dmul_fold in  {logic 100}  {fold_ystar}                   "driven by u_fma"
     rdq_dmul_fold in  {logic 730}  {fold_zero_sign}               "driven by u_fma"
     rdq_dmul_res  in  {logic 800}  {iss_flush}                    "driven by port iss_flush"
     rdq_dmul_res  in  {logic 160}  {res_acc_carry}                "driven by rdq_dmul"
     rdq_dmul_res  in  {logic 140}  {res_acc_sum}                  "driven by rdq_dmul"
-    rdq_dmul_res  out {logic 1700} {res_chk_e6}                   "taken by port dmul_chk_e6[1]"
+    rdq_dmul_res  out {logic 2000} {res_chk_e6}                   "taken by port dmul_chk_e6[1]"
     rdq_dmul_res  in  {logic 100}  {res_clamp}                    "driven by u_fma"
     rdq_dmul_res  in  {logic 610}  {res_cout}                     "driven by u_fold"
     rdq_dmul_res  in  {logic 130}  {res_digit}                    "driven by rdq_dmul"
     rdq_dmul_res  in  {logic 170}  {res_fma}                      "driven by rdq_dmul"
     rdq_dmul_res  in  {logic 120}  {res_fold_out}                 "driven by rdq_dmul"
     rdq_dmul_res  in  {logic 130}  {res_last}                     "driven by rdq_dmul"
-    rdq_dmul_res  in  {logic 270}  {res_last_run}                 "driven by rdq_dmul"
+    rdq_dmul_res  in  {logic 260}  {res_last_run}                 "driven by rdq_dmul"
     rdq_dmul_res  in  {logic 290}  {res_load}                     "driven by rdq_dmul"
     rdq_dmul_res  in  {logic 110}  {res_low}                      "driven by rdq_dmul"
     rdq_dmul_res  in  {logic 100}  {res_mag}                      "driven by u_fold"
@@ -812,7 +831,7 @@ set dmul_part_budgets {
     rdq_dmul_res  in  {logic 130}  {res_rest}                     "driven by rdq_dmul"
     rdq_dmul_res  in  {logic 440}  {res_run}                      "driven by rdq_dmul"
     rdq_dmul_res  in  {logic 440}  {res_sub}                      "driven by u_fma"
-    rdq_dmul_res  in  {logic 230}  {res_take_y}                   "driven by rdq_dmul"
+    rdq_dmul_res  in  {logic 210}  {res_take_y}                   "driven by rdq_dmul"
     rdq_dmul_res  in  {logic 110}  {res_valid_e4}                 "driven by port dmul_valid_e4, rdq_dmul"
     rdq_dmul_res  in  {logic 120}  {res_x1}                       "driven by rdq_dmul"
     rdq_dmul_res  in  {logic 130}  {res_x2}                       "driven by rdq_dmul"
@@ -821,12 +840,89 @@ set dmul_part_budgets {
     rdq_dmul_res  in  {logic 120}  {res_x5}                       "driven by rdq_dmul"
     rdq_dmul_res  in  {logic 110}  {res_x6}                       "driven by rdq_dmul"
     rdq_dmul_res  in  {logic 100}  {res_x7}                       "driven by rdq_dmul"
-    rdq_dmul_res  in  {logic 110}  {res_x8}                       "driven by rdq_dmul"
+    rdq_dmul_res  in  {logic 100}  {res_x8}                       "driven by rdq_dmul"
     rdq_dmul_res  in  {logic 110}  {res_x9}                       "driven by rdq_dmul"
     rdq_dmul_res  in  {logic 100}  {res_ystar}                    "driven by u_fma"
     rdq_dmul_res  in  {flop}       {rst_n}                        "reset synchronizer flop"
 }
-set port_budgets [concat $port_budgets $iss_part_budgets $bmul_part_budgets $dmul_part_budgets]
+set div_part_budgets {
+    rdq_div_ec in  {logic 250}  {cr_enables}                   "driven by port cr_enables[4]"
+    rdq_div_ec out {logic 260}  {div_ec_ok}                    "taken by port div_ec_ok"
+    rdq_div_ec out {logic 260}  {div_ec_valid}                 "taken by port div_ec_valid"
+    rdq_div_ec in  {logic 750}  {iss_div_cancel}               "driven by port iss_div_cancel"
+    rdq_div_ec in  {logic 150}  {iss_format_e2}                "driven by port iss_format_e2[2]"
+    rdq_div_ec in  {logic 150}  {iss_opcode_e2}                "driven by port iss_opcode_e2[5]"
+    rdq_div_ec in  {logic 150}  {iss_valid_e2}                 "driven by port iss_valid_e2"
+    rdq_div_ec in  {flop}       {rst_n}                        "reset synchronizer flop"
+    rdq_div_ec in  {logic 150}  {unp0_class_e2}                "driven by port unp0_class_e2[2]"
+    rdq_div_ec in  {logic 150}  {unp0_exp_e2}                  "driven by port unp0_exp_e2[15]"
+    rdq_div_ec in  {logic 150}  {unp0_lzc_e2}                  "driven by port unp0_lzc_e2[7]"
+    rdq_div_ec in  {logic 150}  {unp0_nexp_e2}                 "driven by port unp0_nexp_e2[15]"
+    rdq_div_ec in  {logic 150}  {unp0_sign_e2}                 "driven by port unp0_sign_e2"
+    rdq_div_ec in  {logic 150}  {unp1_class_e2}                "driven by port unp1_class_e2[2]"
+    rdq_div_ec in  {logic 150}  {unp1_exp_e2}                  "driven by port unp1_exp_e2[15]"
+    rdq_div_ec in  {logic 150}  {unp1_lzc_e2}                  "driven by port unp1_lzc_e2[7]"
+    rdq_div_ec in  {logic 150}  {unp1_nexp_e2}                 "driven by port unp1_nexp_e2[15]"
+    rdq_ddiv   out {flop}       {ddiv_carry_e4}                "read by nothing in rdq_div"
+    rdq_ddiv   out {logic 2000} {ddiv_chk_e6}                  "taken by port div_chk_e6[0]"
+    rdq_ddiv   out {flop}       {ddiv_cin_e4}                  "read by nothing in rdq_div"
+    rdq_ddiv   out {logic 1760} {ddiv_exp_e4}                  "taken by rdq_div"
+    rdq_ddiv   out {logic 1760} {ddiv_pref_e4}                 "taken by rdq_div"
+    rdq_ddiv   out {logic 1760} {ddiv_sign_e4}                 "taken by rdq_div"
+    rdq_ddiv   out {logic 1760} {ddiv_spec_class_e4}           "taken by rdq_div"
+    rdq_ddiv   out {logic 1760} {ddiv_spec_e4}                 "taken by rdq_div"
+    rdq_ddiv   out {logic 1760} {ddiv_spec_flags_e4}           "taken by rdq_div"
+    rdq_ddiv   out {logic 1760} {ddiv_spec_pay_e4}             "taken by rdq_div"
+    rdq_ddiv   out {logic 1760} {ddiv_spec_sign_e4}            "taken by rdq_div"
+    rdq_ddiv   out {logic 1760} {ddiv_sticky_e4}               "taken by rdq_div"
+    rdq_ddiv   out {logic 1760} {ddiv_sum_e4}                  "taken by rdq_div"
+    rdq_ddiv   out {logic 1940} {ddiv_valid_e4}                "taken by rdq_div"
+    rdq_ddiv   in  {logic 750}  {iss_div_cancel}               "driven by port iss_div_cancel"
+    rdq_ddiv   in  {logic 150}  {iss_format_e2}                "driven by port iss_format_e2[2]"
+    rdq_ddiv   in  {logic 150}  {iss_opcode_e2}                "driven by port iss_opcode_e2[5]"
+    rdq_ddiv   in  {flop}       {iss_rm_e2}                    "constant or undriven in rdq_div"
+    rdq_ddiv   in  {logic 150}  {iss_valid_e2}                 "driven by port iss_valid_e2"
+    rdq_ddiv   in  {flop}       {rst_n}                        "reset synchronizer flop"
+    rdq_ddiv   in  {logic 150}  {unp0_class_e2}                "driven by port unp0_class_e2[2]"
+    rdq_ddiv   in  {logic 150}  {unp0_coef_e2}                 "driven by port unp0_coef_e2[135]"
+    rdq_ddiv   in  {logic 150}  {unp0_exp_e2}                  "driven by port unp0_exp_e2[15]"
+    rdq_ddiv   in  {logic 150}  {unp0_lzc_e2}                  "driven by port unp0_lzc_e2[7]"
+    rdq_ddiv   in  {logic 150}  {unp0_sign_e2}                 "driven by port unp0_sign_e2"
+    rdq_ddiv   in  {logic 150}  {unp1_class_e2}                "driven by port unp1_class_e2[2]"
+    rdq_ddiv   in  {logic 150}  {unp1_coef_e2}                 "driven by port unp1_coef_e2[135]"
+    rdq_ddiv   in  {logic 150}  {unp1_exp_e2}                  "driven by port unp1_exp_e2[15]"
+    rdq_ddiv   in  {logic 150}  {unp1_lzc_e2}                  "driven by port unp1_lzc_e2[7]"
+    rdq_ddiv   in  {logic 150}  {unp1_sign_e2}                 "driven by port unp1_sign_e2"
+    rdq_bdiv   out {flop}       {bdiv_carry_e4}                "read by nothing in rdq_div"
+    rdq_bdiv   out {logic 2000} {bdiv_chk_e6}                  "taken by port div_chk_e6[1]"
+    rdq_bdiv   out {flop}       {bdiv_cin_e4}                  "read by nothing in rdq_div"
+    rdq_bdiv   out {logic 1760} {bdiv_exp_e4}                  "taken by rdq_div"
+    rdq_bdiv   out {flop}       {bdiv_pref_e4}                 "read by nothing in rdq_div"
+    rdq_bdiv   out {logic 1750} {bdiv_sign_e4}                 "taken by rdq_div"
+    rdq_bdiv   out {logic 1750} {bdiv_spec_class_e4}           "taken by rdq_div"
+    rdq_bdiv   out {logic 1750} {bdiv_spec_e4}                 "taken by rdq_div"
+    rdq_bdiv   out {logic 1750} {bdiv_spec_flags_e4}           "taken by rdq_div"
+    rdq_bdiv   out {flop}       {bdiv_spec_pay_e4}             "read by nothing in rdq_div"
+    rdq_bdiv   out {logic 1750} {bdiv_spec_sign_e4}            "taken by rdq_div"
+    rdq_bdiv   out {logic 1750} {bdiv_sticky_e4}               "taken by rdq_div"
+    rdq_bdiv   out {logic 1760} {bdiv_sum_e4}                  "taken by rdq_div"
+    rdq_bdiv   out {logic 1990} {bdiv_valid_e4}                "taken by rdq_div"
+    rdq_bdiv   in  {logic 750}  {iss_div_cancel}               "driven by port iss_div_cancel"
+    rdq_bdiv   in  {logic 150}  {iss_format_e2}                "driven by port iss_format_e2[2]"
+    rdq_bdiv   in  {logic 150}  {iss_opcode_e2}                "driven by port iss_opcode_e2[5]"
+    rdq_bdiv   in  {logic 150}  {iss_valid_e2}                 "driven by port iss_valid_e2"
+    rdq_bdiv   in  {flop}       {rst_n}                        "reset synchronizer flop"
+    rdq_bdiv   in  {logic 150}  {unp0_class_e2}                "driven by port unp0_class_e2[2]"
+    rdq_bdiv   in  {logic 150}  {unp0_nexp_e2}                 "driven by port unp0_nexp_e2[15]"
+    rdq_bdiv   in  {logic 150}  {unp0_nsig_e2}                 "driven by port unp0_nsig_e2[112]"
+    rdq_bdiv   in  {logic 150}  {unp0_sign_e2}                 "driven by port unp0_sign_e2"
+    rdq_bdiv   in  {logic 150}  {unp1_class_e2}                "driven by port unp1_class_e2[2]"
+    rdq_bdiv   in  {logic 150}  {unp1_nexp_e2}                 "driven by port unp1_nexp_e2[15]"
+    rdq_bdiv   in  {logic 150}  {unp1_nsig_e2}                 "driven by port unp1_nsig_e2[112]"
+    rdq_bdiv   in  {logic 150}  {unp1_sign_e2}                 "driven by port unp1_sign_e2"
+}
+set port_budgets [concat $port_budgets $iss_part_budgets $bmul_part_budgets $dmul_part_budgets \
+    $div_part_budgets]
 
 # ----------------------------------------------------------------------------
 # Apply
