@@ -17,6 +17,7 @@ PNR_PARTS_rdq_iss  := rdq_iss_cb rdq_iss_rq rdq_iss_ctl rdq_iss_sb rdq_iss_iq \
 PNR_PARTS_rdq_bmul := rdq_bmul_arr rdq_bmul_fma rdq_bmul_cvt rdq_bmul_xcv
 PNR_PARTS_rdq_dmul := rdq_dmul_fma rdq_dmul_mult rdq_dmul_sums rdq_dmul_win rdq_dmul_fold \
                       rdq_dmul_res
+PNR_PARTS_rdq_div  := rdq_div_ec rdq_ddiv rdq_bdiv
 
 PNR_SPLIT_UNITS := $(foreach unit,$(PNR_UNITS),$(if $(PNR_PARTS_$(unit)),$(unit)))
 
