@@ -11,7 +11,7 @@ import sys
 from collections import Counter, defaultdict
 from pathlib import Path
 
-CLASSES = ("masked", "detected", "silent", "hang", "other", "not run")
+CLASSES = ("masked", "detected", "silent", "timing", "hang", "other", "not run")
 
 
 # ----------------------------------------------------------------------------
@@ -130,13 +130,27 @@ def summary(args):
         row = totals[kind]
         lines.append(f"{kind:10} {'all':6} {sum(row.values()):6} "
                      + " ".join(f"{row[name]:9}" for name in CLASSES))
-    silent = [verdicts[number] for number in sorted(verdicts)
-              if verdicts[number]["class"] == "silent" and planned[number]["kind"] == "covered"]
-    lines.append("")
-    lines.append(f"silent corruption from covered flops: {len(silent)}")
-    for record in silent[:40]:
-        lines.append(f"  flip {record['id']}: {record['flop']}[{record['bit']}] cycle "
-                     f"{record.get('cycle')}: {record.get('first', '')[:160]}")
+    held = defaultdict(Counter)
+    for number, record in verdicts.items():
+        if "held" in record:
+            held[planned[number]["unit"]][record["held"]] += 1
+    if held:
+        lines.append("")
+        for unit in sorted(held):
+            lines.append(f"{unit}: {held[unit][1]} of {sum(held[unit].values())} flips "
+                         f"made while the flop held load or store data")
+    for title, verdict, kind in (("silent corruption from covered flops", "silent", "covered"),
+                                 ("other ends from covered flops", "other", "covered"),
+                                 ("silent corruption from uncovered flops", "silent", "uncovered")):
+        chosen = [verdicts[number] for number in sorted(verdicts)
+                  if verdicts[number]["class"] == verdict and planned[number]["kind"] == kind]
+        lines.append("")
+        lines.append(f"{title}: {len(chosen)}")
+        for record in chosen[:40]:
+            lines.append(f"  flip {record['id']}: {record['flop']}[{record['bit']}] cycle "
+                         f"{record.get('cycle')}: {record.get('first', '')[:160]}")
+            if record.get("note"):
+                lines.append(f"    after timing note {record['note'][:150]}")
     text = "\n".join(lines) + "\n"
     Path(args.output).write_text(text)
     print(text, end="")
@@ -151,10 +165,55 @@ def summary(args):
     if missing:
         print(f"FAULTS {missing} planned flips have no result")
         status = 1
-    if silent:
+    if any(verdicts[number]["class"] == "silent" and planned[number]["kind"] == "covered"
+           for number in verdicts):
         status = 1
     print(f"FAULTS summary in {args.output}")
     return status
+
+
+# ----------------------------------------------------------------------------
+# Replay
+# ----------------------------------------------------------------------------
+def pick(args):
+    """Copy chosen flips of a plan into a new plan, to be run again alone.
+    Flips are chosen by id, or by unit and outcome from earlier results."""
+    planned = []
+    for path in sorted(Path(args.plan).glob("job*.json")):
+        planned += json.loads(path.read_text())
+    if not planned:
+        sys.exit(f"no plan in {args.plan}")
+    chosen = {flip["id"]: flip for flip in planned}
+    if args.ids:
+        missing = [number for number in args.ids if number not in chosen]
+        if missing:
+            sys.exit(f"flips {missing} are not in {args.plan}")
+        chosen = {number: chosen[number] for number in args.ids}
+    if args.units:
+        chosen = {number: flip for number, flip in chosen.items() if flip["unit"] in args.units}
+    if args.kind:
+        chosen = {number: flip for number, flip in chosen.items() if flip["kind"] == args.kind}
+    if args.outcomes:
+        if not args.results:
+            sys.exit("--outcome needs --results")
+        seen = {}
+        for path in sorted(Path(args.results).glob("run*/flips.jsonl")):
+            for line in path.read_text().splitlines():
+                record = json.loads(line)
+                seen[record["id"]] = record["class"]
+        chosen = {number: flip for number, flip in chosen.items()
+                  if seen.get(number) in args.outcomes}
+    if not chosen:
+        sys.exit("no flip chosen")
+    flips = [chosen[number] for number in sorted(chosen)]
+    out = Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    for path in out.glob("job*.json"):
+        path.unlink()
+    jobs = min(args.jobs, len(flips))
+    for job in range(jobs):
+        (out / f"job{job}.json").write_text(json.dumps(flips[job::jobs], indent=0))
+    print(f"{len(flips)} flips in {jobs} jobs under {out}")
 
 
 def main():
@@ -168,6 +227,15 @@ def main():
     planner.add_argument("--jobs", type=int, default=8)
     planner.add_argument("--seed", type=int, default=1)
     planner.add_argument("--out", required=True)
+    picker = commands.add_parser("pick")
+    picker.add_argument("--plan", required=True)
+    picker.add_argument("--results")
+    picker.add_argument("--ids", type=int, nargs="*")
+    picker.add_argument("--unit", dest="units", action="append")
+    picker.add_argument("--kind", choices=("covered", "uncovered"))
+    picker.add_argument("--outcome", dest="outcomes", action="append")
+    picker.add_argument("--jobs", type=int, default=1)
+    picker.add_argument("--out", required=True)
     summarizer = commands.add_parser("summary")
     summarizer.add_argument("--plan", required=True)
     summarizer.add_argument("--results", required=True)
@@ -175,6 +243,9 @@ def main():
     args = parser.parse_args()
     if args.command == "plan":
         plan(args)
+        return 0
+    if args.command == "pick":
+        pick(args)
         return 0
     return summary(args)
 

@@ -5,14 +5,17 @@
 import json
 import os
 import random
+import re
 from pathlib import Path
 
 import cocotb
+from cocotb.triggers import Timer
 
 from rdq_tb.agents import SIZE_BYTES
 from rdq_tb.bench import open_bench
 from rdq_tb.encodings import CAUSE, FMT, NREG, OP
-from rdq_tb.faults import REGISTER_DATA, REGISTER_PARITY, FaultError, FaultInjector
+from rdq_tb.faults import (OFFSET_PS, REGISTER_DATA, REGISTER_PARITY, FaultError,
+                           FaultInjector)
 from rdq_tb.operands import BINARY, DECIMAL, binary_word, decimal_finite, random_operand
 from rdq_tb.program import CONVERT_SHARE, RandomStream, StreamMix, move_in
 
@@ -25,18 +28,49 @@ WORD_BITS = 32
 # holds an operation more often than under the general mix. The window is
 # the span of cycles after the start of the stream in which the flip is
 # made. The divider streams are short because every divide holds the unit.
+# The load and store streams are long, so that each of the eight store
+# queue entries takes a store more than once in the window, and stay in
+# 128 bytes, so that most loads read bytes an earlier store wrote.
 GENERAL = dict(dependent=0.4, reload=0.1, readback=0.05, convert=CONVERT_SHARE)
+MEMORY = dict(opcodes=(OP.LD, OP.ST, OP.ADD), memory_span=128, misaligned=0.0, convert=0.0)
 MIXES = {
     "dmul": (dict(opcodes=(OP.MUL, OP.FMA, OP.ADD), formats=(FMT.D64, FMT.D128)), 300, 24),
     "ddiv": (dict(opcodes=(OP.DIV, OP.SQRT, OP.ADD), formats=(FMT.D64, FMT.D128)), 300, 12),
     "bdiv": (dict(opcodes=(OP.DIV, OP.SQRT, OP.ADD), formats=(FMT.B128,)), 400, 12),
     "div":  (dict(opcodes=(OP.DIV, OP.SQRT, OP.ADD)), 400, 12),
+    "lq":   (MEMORY, 160, 80),
+    "sq":   (MEMORY, 160, 80),
 }
 GENERAL_WINDOW = 160
 
 # Busy flops of the dividers (doc/architecture.rst section 10.6), logged
 # with each flip so that a run shows how many flips met an operation
 BUSY = {"ddiv": "u_div.u_ddiv.ddiv_busy", "bdiv": "u_div.u_bdiv.bdiv_busy"}
+
+# Load and store data flops hold a value for a few cycles at most, so a
+# flip into them waits from its drawn cycle until the flop holds data, at
+# most HOLD_LIMIT cycles. A store in the request register is held only in
+# a cycle the L1 does not accept it, because the bench takes an accepted
+# request at the start of the cycle, before the flip.
+STORE_ENTRY = re.compile(r"u_rf\.u_mem\.u_sq\.gen_entry\[(\d+)\]\.(data_q|par_q)")
+HOLD_LIMIT = 300
+
+
+def holder(flop):
+    """Test for the cycles in which flop holds load or store data, or None."""
+    entry = STORE_ENTRY.fullmatch(flop)
+    if entry:
+        base = f"u_rf.u_mem.u_sq.gen_entry[{entry.group(1)}]"
+        return lambda faults, bench: (faults.value(f"{base}.valid_q") == 1
+                                      and faults.value(f"{base}.done_q") == 1)
+    if flop in ("u_rf.u_mem.mreq_wdata", "u_rf.u_mem.mreq_wpar"):
+        return lambda faults, bench: (faults.value("u_rf.u_mem.mreq_valid") == 1
+                                      and faults.value("u_rf.u_mem.mreq_write") == 1
+                                      and not bench.l1.driven_ready)
+    if flop in ("u_rf.u_mem.u_lq.ldq_wb_data", "u_rf.u_mem.u_lq.ldq_wb_par"):
+        return lambda faults, bench: faults.value("u_rf.u_mem.u_lq.ldq_wb_valid") == 1
+    return None
+
 
 # Share of registers set to a finite value of moderate exponent. The
 # testbench's own operand mix holds many zeros, specials and extreme
@@ -63,16 +97,34 @@ def parity(value):
 # ----------------------------------------------------------------------------
 # Recorder
 # ----------------------------------------------------------------------------
+# Bench messages by what they say of the run. A value message means a wrong
+# value left the block, a timing message only that a port moved in another
+# cycle or order than the model predicts. A message in neither list ends
+# the run as other.
+VALUE_MESSAGES = ("report mismatch", "extra report", "never arrived",
+                  "memory request changed", "is not aligned", "is not defined",
+                  "has bytes above size", "carry X")
+TIMING_MESSAGES = ("issue_ready", "trap report of tag", "trap_ack cannot be judged",
+                   "latency ", "reported before its result write", "reported but never left IS",
+                   "IS fired", "result source", "result tag of source", "observation net is X",
+                   "obs_is_tag is X", "retire_valid", "retire fields changed",
+                   "memory request withdrawn", "memory request seen while",
+                   "store request carries tag", "load tag", "ninth load", "mreq_valid")
+
+
 class Recorder:
     """Keeps the first deviation of a run from the model. A CHK or PAR trap
-    report is a detection. A report, store or register mismatch is a
-    corruption, the watchdog a hang, and any other bench error is kept as
-    other. Stores are compared here in program order, and a store left out
+    report is a detection, a value message a corruption and the watchdog a
+    hang, and each of them ends the run. A timing message is kept as a note
+    and the run goes on, so that a wrong value behind it is still seen.
+    Stores are compared here in program order, and a store left out
     (dropped for bad data) is only judged at the end of the run."""
 
     def __init__(self, bench):
         self.bench = bench
         self.first = None
+        self.note = None
+        self.notes = 0
         self.skipped = 0
         self.stores = 0
         for owner in (bench, bench.scoreboard, bench.latency):
@@ -84,12 +136,22 @@ class Recorder:
 
     def clear(self):
         self.first = None
+        self.note = None
+        self.notes = 0
         self.skipped = 0
         self.stores = 0
 
     def _wrap(self, original):
         def error(message):
-            self._note(self._kind(message), message)
+            kind = self._kind(message)
+            if kind == "timing":
+                # Kept out of the bench's error list, whose limit would end
+                # the run when a timing deviation repeats every cycle
+                self.notes += 1
+                if self.note is None:
+                    self.note = (self.bench.cycle, message.splitlines()[0])
+                return
+            self._note(kind, message)
             original(message)
         return error
 
@@ -97,12 +159,12 @@ class Recorder:
     def _kind(message):
         if "watchdog" in message:
             return "hang"
-        if "report mismatch" in message or "extra report" in message or "never arrived" in message:
-            return "silent"
         # An offered request must hold its fields, so a change of the store
         # data while offered has reached the memory port.
-        if "memory request changed" in message:
+        if any(text in message for text in VALUE_MESSAGES):
             return "silent"
+        if any(text in message for text in TIMING_MESSAGES):
+            return "timing"
         return "other"
 
     def _note(self, kind, message):
@@ -146,7 +208,12 @@ def stream_for(flip, rng):
     return setup, RandomStream(rng, mix).take(count), window
 
 
-async def restart(bench, recorder):
+async def restart(bench, recorder, rng):
+    """Reset the block and the bench. The bench's own random streams (issue
+    gaps, L1 ready and delays, trap acknowledge delays) are drawn again
+    from the flip's seed, so that a flip run alone meets the same timing."""
+    for agent in (bench, bench.issue, bench.retire, bench.trap, bench.l1):
+        agent.rng = random.Random(rng.getrandbits(32))
     bench.issue.queue.clear()
     bench.issue.current = None
     bench.hung = False
@@ -172,11 +239,30 @@ def registers(faults, model):
     return "masked", ""
 
 
+async def flip_when_held(bench, faults, flip, target):
+    """Flip in the target cycle, or for a load or store data flop in the
+    first cycle from there in which it holds data. Returns the cycle of the
+    flip and, for those flops, whether it held data."""
+    while bench.cycle < target:
+        await bench.wait_cycles(1)
+    held = holder(flip["flop"])
+    if held is None:
+        return await faults.flip(flip["flop"], flip["bit"]), None
+    for _ in range(HOLD_LIMIT):
+        # Read inside the cycle, after the edge has written the flops
+        await Timer(OFFSET_PS, unit="ps")
+        if held(faults, bench):
+            return await faults.flip(flip["flop"], flip["bit"], bench.cycle), 1
+        await bench.wait_cycles(1)
+    return await faults.flip(flip["flop"], flip["bit"]), 0
+
+
 async def run_flip(bench, faults, recorder, flip):
     rng = random.Random(flip["seed"])
-    await restart(bench, recorder)
+    await restart(bench, recorder, random.Random(f"bench/{flip['seed']}"))
     setup, program, window = stream_for(flip, rng)
     record = {"id": flip["id"], "flop": flip["flop"], "bit": flip["bit"]}
+    start = bench.cycle
     try:
         bench.push(setup)
         while bench.issue.busy:
@@ -184,12 +270,13 @@ async def run_flip(bench, faults, recorder, flip):
         start = bench.cycle
         bench.push(program)
         target = start + 1 + rng.randrange(window)
-        while bench.cycle < target:
-            await bench.wait_cycles(1)
-        record["cycle"] = (await faults.flip(flip["flop"], flip["bit"])) - start
+        cycle, held = await flip_when_held(bench, faults, flip, target)
+        record["cycle"] = cycle - start
+        if held is not None:
+            record["held"] = held
         if flip["unit"] in BUSY:
             record["busy"] = faults.value(BUSY[flip["unit"]])
-        while recorder.first is None and not bench.quiet and bench.cycle < target + RUN_LIMIT:
+        while recorder.first is None and not bench.quiet and bench.cycle < cycle + RUN_LIMIT:
             await bench.wait_cycles(1)
     except FaultError as error:
         record.update({"class": "not run", "first": str(error)})
@@ -205,7 +292,13 @@ async def run_flip(bench, faults, recorder, flip):
     if recorder.first is None:
         verdict, text = registers(faults, bench.model)
         recorder.first = (verdict, bench.cycle, text)
-    record.update({"class": recorder.first[0], "first": recorder.first[2]})
+    verdict = recorder.first[0]
+    if verdict == "masked" and recorder.note is not None:
+        verdict = "timing"
+    record.update({"class": verdict, "first": recorder.first[2]})
+    if recorder.note is not None:
+        record["note"] = f"cycle {recorder.note[0] - start}: {recorder.note[1]}"
+        record["notes"] = recorder.notes
     return record
 
 
