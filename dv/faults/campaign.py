@@ -149,6 +149,8 @@ def summary(args):
         for record in chosen[:40]:
             lines.append(f"  flip {record['id']}: {record['flop']}[{record['bit']}] cycle "
                          f"{record.get('cycle')}: {record.get('first', '')[:160]}")
+            if record.get("detail"):
+                lines.append(f"    {record['detail'][:400]}")
             if record.get("note"):
                 lines.append(f"    after timing note {record['note'][:150]}")
     text = "\n".join(lines) + "\n"

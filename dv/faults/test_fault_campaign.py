@@ -13,6 +13,7 @@ from cocotb.triggers import Timer
 
 from rdq_tb.agents import SIZE_BYTES
 from rdq_tb.bench import open_bench
+from rdq_tb.checkers import producer_text
 from rdq_tb.encodings import CAUSE, FMT, NREG, OP
 from rdq_tb.faults import (OFFSET_PS, REGISTER_DATA, REGISTER_PARITY, FaultError,
                            FaultInjector)
@@ -169,7 +170,9 @@ class Recorder:
 
     def _note(self, kind, message):
         if self.first is None:
-            self.first = (kind, self.bench.cycle, message.splitlines()[0])
+            lines = message.splitlines()
+            self.first = (kind, self.bench.cycle, lines[0],
+                          " | ".join(line.strip() for line in lines[1:]))
 
     def _observe(self, observe, seen, cycle):
         if seen.trap and seen.cause in ERROR_CAUSES:
@@ -184,8 +187,13 @@ class Recorder:
                 self.skipped += index - self.stores
                 self.stores = index + 1
                 return
+        wanted = "none left"
+        if self.stores < len(stores):
+            address, size, data = stores[self.stores]
+            wanted = f"address={address:#x} bytes={size} data={data:#x}"
         self._note("silent", f"cycle {cycle}: store address={seen[0]:#x} bytes={seen[1]} "
-                             f"data={seen[2]:#x} is no committed store of the model")
+                             f"data={seen[2]:#x} is no committed store of the model\n"
+                             f"next committed store of the model {wanted}")
 
 
 # ----------------------------------------------------------------------------
@@ -223,8 +231,10 @@ async def restart(bench, recorder, rng):
     recorder.clear()
 
 
-def registers(faults, model):
-    """Final register check on the register file flops."""
+def registers(faults, scoreboard):
+    """Final register check on the register file flops. A wrong value is
+    given with the operation that last wrote the register in the model."""
+    model = scoreboard.model
     for reg in range(NREG):
         value = faults.value(REGISTER_DATA.format(index=reg))
         try:
@@ -234,9 +244,13 @@ def registers(faults, model):
         if value == model.regs[reg] and (held_parity is None or held_parity == parity(value)):
             continue
         if held_parity is not None and value is not None and held_parity != parity(value):
-            return "detected", f"r{reg} fails its parity"
-        return "silent", f"r{reg} holds {value}, model {model.regs[reg]:#x}"
-    return "masked", ""
+            return "detected", f"r{reg} fails its parity", ""
+        context = scoreboard.producer.get(reg)
+        text = producer_text(*context) if context else "no write since reset"
+        seen = "X" if value is None else f"{value:#x}"
+        return ("silent", f"r{reg} holds {seen}, model {model.regs[reg]:#x}",
+                " | ".join(line.strip() for line in text.splitlines()))
+    return "masked", "", ""
 
 
 async def flip_when_held(bench, faults, flip, target):
@@ -284,18 +298,21 @@ async def run_flip(bench, faults, recorder, flip):
     except AssertionError:
         pass
     if recorder.first is None and not bench.quiet:
-        recorder.first = ("hang", bench.cycle, "run did not finish")
+        recorder.first = ("hang", bench.cycle, "run did not finish", "")
     if recorder.first is None:
         await bench.wait_cycles(40)
     if recorder.first is None and recorder.skipped:
-        recorder.first = ("silent", bench.cycle, f"{recorder.skipped} committed stores never sent")
+        recorder.first = ("silent", bench.cycle, f"{recorder.skipped} committed stores never sent",
+                          "")
     if recorder.first is None:
-        verdict, text = registers(faults, bench.model)
-        recorder.first = (verdict, bench.cycle, text)
+        verdict, text, detail = registers(faults, bench.scoreboard)
+        recorder.first = (verdict, bench.cycle, text, detail)
     verdict = recorder.first[0]
     if verdict == "masked" and recorder.note is not None:
         verdict = "timing"
     record.update({"class": verdict, "first": recorder.first[2]})
+    if recorder.first[3]:
+        record["detail"] = recorder.first[3]
     if recorder.note is not None:
         record["note"] = f"cycle {recorder.note[0] - start}: {recorder.note[1]}"
         record["notes"] = recorder.notes
