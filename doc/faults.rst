@@ -14,8 +14,8 @@ interface specification handles single-bit upsets. Each run resets the
 block, starts a short random stream of operations, inverts one bit of one
 flop in a random cycle of that stream and compares every report, store
 request and final register value with the reference model, which knows
-nothing of the fault. The run is then classified by its first deviation from
-the model (section 4).
+nothing of the fault. The run is then classified by its first detection or
+wrong value (section 4).
 
 The flops are taken from the RTL each time the campaign starts. Yosys
 elaborates ``rtl/rdq_top.f`` with ``read_slang`` and ``proc``, and
@@ -31,8 +31,10 @@ and is never flipped.
 The flips are drawn by ``dv/faults/campaign.py``. The covered flips are
 spread evenly over the covered units and the uncovered flips over the
 uncovered units, and within a unit each flop is drawn with a weight equal
-to its number of bits. Every flip gets its own seed, which sets its stream
-and its cycle, so a flip can be repeated alone from its plan entry.
+to its number of bits. Every flip gets its own seed, which sets its stream,
+its cycle and the bench's own random choices (issue gaps, L1 ready and
+delays, trap acknowledge delays), so a flip can be repeated alone from its
+plan entry (section 2).
 
 2  Running
 ==========
@@ -44,22 +46,40 @@ also written to ``build/faults/summary.txt``. Each job runs its share of the
 plan in one simulation, with a reset before every flip, and writes one line
 per flip to ``build/faults/run<n>/flips.jsonl``. The summary has one line per
 class and unit with the number of flips in each outcome, a line per class
-over all units, and the flop, bit, cycle and first deviation of every silent
-flip into a covered flop. ``make faults-plan`` writes the flop list and the
+over all units, the number of ``lq`` and ``sq`` flips made while their flop
+held data, and the flop, bit, cycle and first stop of every silent flip and
+of every covered flip that ended as other. ``make faults-plan`` writes the flop list and the
 plan alone, with the flop bits of each class and unit in
-``build/faults/plan/flops.txt``. The variables below set the campaign.
+``build/faults/plan/flops.txt``.
 
-=========================  =======  =========================================
-Variable                   Default  Use
-=========================  =======  =========================================
-``FAULT_COVERED_FLIPS``    2000     flips into covered flops
-``FAULT_UNCOVERED_FLIPS``  500      flips into uncovered flops
-``FAULT_JOBS``             8        simulations, run side by side
-``FAULT_SEED``             1        seed of the plan
-``FAULT_TIMEOUT``          3000     wall-clock limit of one job in seconds
-``RDQ_FAULT_OPS``          40       operations in each flip's stream of the
-                                    general mix
-=========================  =======  =========================================
+``make faults-replay`` runs chosen flips of an earlier plan again, each
+after a reset and from its own seed, and writes its records and summary to
+``build/faults/replay``. ``FAULT_PICK`` chooses the flips, by id
+(``--ids 986 1277``), by unit (``--unit lq``), by class (``--kind
+covered``) or by outcome in the earlier results (``--outcome silent``).
+``FAULT_FROM`` names the folder of the earlier plan and results. A replay
+meets the same stream, cycle and bench timing as the campaign, but the
+flops that have no reset start from the values the previous flip of its job
+left, so a flip whose outcome depends on such a flop can end differently.
+
+The variables below set the campaign.
+
+=========================  ==============  ==================================
+Variable                   Default         Use
+=========================  ==============  ==================================
+``FAULT_COVERED_FLIPS``    2000            flips into covered flops
+``FAULT_UNCOVERED_FLIPS``  500             flips into uncovered flops
+``FAULT_JOBS``             8               simulations, run side by side
+``FAULT_SEED``             1               seed of the plan
+``FAULT_TIMEOUT``          3000            wall-clock limit of one job in
+                                           seconds
+``FAULT_FROM``             build/faults    folder of the plan and results
+                                           that ``faults-replay`` picks from
+``FAULT_PICK``             (none)          choice of flips for
+                                           ``faults-replay``
+``RDQ_FAULT_OPS``          40              operations in each flip's stream
+                                           of the general mix
+=========================  ==============  ==================================
 
 Every flip starts with all 32 registers set by host moves, 80 % of them to
 a finite value with a moderate exponent and the rest to the testbench's own
@@ -76,6 +96,38 @@ first 160 cycles after the stream starts, or of the first 300 or 400 cycles
 for the multiplier and divider streams. A flip into a divider also logs
 whether the divider was busy (``ddiv_busy`` or ``bdiv_busy``) in the cycle
 of the flip.
+
+A flip into the load or store queue data (units ``lq`` and ``sq``) runs a
+stream of 80 operations of ``LD``, ``ST`` and ``ADD`` in every format, with
+every access aligned and inside 128 bytes, so that most loads read bytes
+that an earlier store wrote. Such a stream holds about 11 loads and 11
+stores in every 40 operations, where the general mix holds about 1.5 of
+each.
+The flip waits from its drawn cycle, for at most 300 cycles, until the flop
+holds data, and its record states whether it did (``held``). The table
+below gives the cycles that count as held.
+
+=======================================  ====================================
+Flop                                     Held while
+=======================================  ====================================
+``u_sq.gen_entry[i].data_q``, ``par_q``  the entry is valid and committed
+                                         (``valid_q`` and ``done_q``)
+``mreq_wdata``, ``mreq_wpar``            a store is offered (``mreq_valid``
+                                         and ``mreq_write``) and the L1 does
+                                         not accept it in that cycle
+``u_lq.ldq_wb_data``, ``ldq_wb_par``     ``ldq_wb_valid`` is asserted
+=======================================  ====================================
+
+The request register is not counted as held in a cycle in which the L1
+accepts the store, because the bench takes an accepted request at the
+start of the cycle, before the flip, and the flop is written again at the
+next edge. Before this change the load and store queue flips ran the
+general mix in their drawn cycle. A copy of the campaign bench that kept
+the general mix and recorded the held state in the drawn cycle ran the 400
+``lq`` and ``sq`` flips of the plan of seed 1. None of them was made while
+its flop held data, and all 400 ended masked. With the load and store stream, 200
+of 200 ``lq`` flips and 198 of 200 ``sq`` flips were made while the flop
+held data (``make faults-replay`` of those 400 flips).
 
 3  Flop Classes
 ===============
@@ -126,44 +178,56 @@ counted as covered in full. The zero fill of ``u_bmul.bmul_mplier`` (bits
 4  Classification
 =================
 
-A flip is classified by the first deviation of its run from the model, as
-listed below.
+A run stops at its first detection, its first wrong value or a hang, and
+is classified by it as listed below. A deviation that is only a matter of
+timing or protocol does not stop the run. It is kept in the record
+(``note`` and ``notes``) and the values are compared to the end of the run.
 
 =============  ===============================================================
 Class          Rule
 =============  ===============================================================
 masked         every report, store request and final register value is
-               exact, and every register holds good parity
-detected       the first deviation is a ``CHK`` or ``PAR`` trap report, or
-               the run ends with a register whose wrong value or parity bit
+               exact, every register holds good parity, and no timing or
+               protocol deviation was seen
+detected       the first stop is a ``CHK`` or ``PAR`` trap report, or the
+               run ends with a register whose wrong value or parity bit
                fails its parity
-silent         the first deviation is a report or store request that differs
-               from the model, a report that is missing or extra, a change
-               of an offered request, a committed store that is never sent,
-               or a wrong final register value with good parity
+silent         the first stop is a report or store request that differs
+               from the model, a report that is missing or extra, a request
+               whose address, size or data is malformed, a change of an
+               offered request, a committed store that is never sent, or a
+               wrong final register value with good parity
+timing         every value is exact as for masked, but the run had a timing
+               or protocol deviation
 hang           the testbench's watchdog (400 cycles without a transfer
                while work is outstanding), or a run that has not finished
                4000 cycles after the flip
-other          the first deviation is another bench error, such as a class
-               latency or a protocol error on the retire port, with no
-               corrupt value seen before it
+other          a bench message that is neither a value nor a timing message
 not run        the flop could not be flipped or the job ended before the
                flip, for example on the wall-clock limit
 =============  ===============================================================
+
+The timing and protocol deviations are those of ``issue_ready`` against the
+issue queue and the trap window, class latencies and the result writes at
+the observation nets, and the handshakes of the retire and memory ports
+(a withdrawn or unexpected request, a reused load tag, a ninth load). A
+detected error drops ``issue_ready`` when its trap is taken, which is
+usually one cycle before the ``CHK`` or ``PAR`` report is offered, so most
+detections carry such a note. The lists of messages are in
+``dv/faults/test_fault_campaign.py``.
 
 Stores are compared in program order. A committed store that is never sent
 is allowed only before a ``CHK`` report, which is the deferred store error
 of section 16.5 of the interface specification, so a later store that
 matches the model is not a deviation. The final registers are read from the
 register file flops ``u_rf.gen_reg[i].value_q`` and ``par_q``, with even
-parity per 32-bit word. A run stops at its first deviation, so nothing that
-happens after a detection is judged.
+parity per 32-bit word. Nothing that happens after a detection is judged.
 
 The target is that no flip into a covered flop ends silent. ``make faults``
 fails when one does, when a planned flip has no result and when a job's
 simulation ends with a non-zero exit code. The summary names each such
-job. The rate of
-silent corruption of the uncovered flops is reported and has no target.
+job. The rate of silent corruption of the uncovered flops is reported and
+has no target.
 
 5  Results
 ==========
@@ -207,7 +271,8 @@ runs (1.8 %), spread over ``rdq_add``, ``rdq_aln``, ``rdq_bmul``,
 
 A flip lands in a random cycle, and most covered flops hold an operation's
 data in only a few cycles of a stream, so many covered flips end masked
-without meeting the check. The masked share therefore says little about the
+without meeting the check. Only the flips into the load and store data
+flops wait for a cycle in which the flop holds data (section 2). The masked share therefore says little about the
 checks, and the silent count of the covered flops is the figure of interest.
 
 A flop that no line of ``covered.txt`` matches is unlisted and is not
@@ -215,9 +280,15 @@ flipped. On this RTL these are the check flops of ``u_add.u_res`` (249 bits)
 and ``u_div.u_ddiv.u_res`` (67 bits) and the reset synchronizer (2 bits).
 
 Each flip runs after a reset of the block, so a fault is never combined
-with state left by an earlier one. A run ends at the first deviation,
-which leaves out faults whose damage would show only much later than the
-stream.
+with state left by an earlier one. A run ends at its first detection or
+wrong value, or 4000 cycles after the flip, which leaves out faults whose
+damage would show only much later than the stream.
+
+The bench samples the retire and memory ports at the start of a cycle, so
+a flip into a flop that drives a port in a cycle in which the port
+transfers does not reach that transfer. The held cycles of the request
+register are chosen with this in mind (section 2). Other flops that drive
+a port directly are not aimed in this way.
 
 The campaign leaves the bound checkers out of its build, because a flip in
 control state can fire a protocol assertion and end the whole job. Every
