@@ -232,39 +232,56 @@ has no target.
 5  Results
 ==========
 
-The campaign below was run by ``make faults`` with 4 jobs and seed 1, on the
-tree before the last changes to the radix converter checks of ``rdq_bmul``,
-the registered host words check of the completion buffer and the store
-queue's word check, which it does not measure. It took 15 min 8 s of wall
-time and 22.7 min of user plus system time on a machine shared with other
-jobs. The table gives the outcome
-of each flip by class and unit.
+The campaign below was run by ``make faults`` with 2 jobs and seed 1 on
+commit ``b119364``, which holds the divider check changes of
+``rdq_ddiv_res`` and ``rdq_bdiv_res`` and the campaign bench of sections 2
+and 4. It took 17 min 49 s of wall time and 21.8 min of user plus system
+time on a machine shared with other jobs. The table gives the outcome of
+each flip by class and unit.
 
-=========  ======  =====  ======  ========  ======  ====  =====
-Class      Unit    Flips  Masked  Detected  Silent  Hang  Other
-=========  ======  =====  ======  ========  ======  ====  =====
-covered    add       200     193         7       0     0      0
-covered    bdiv      200     147        49       0     0      4
-covered    bmul      200     195         5       0     0      0
-covered    cb        200     195         4       0     0      1
-covered    ddiv      200     169        20       2     0      9
-covered    dmul      200     153        35       0     0     12
-covered    e1        200     193         7       0     0      0
-covered    lq        200     200         0       0     0      0
-covered    rf        200      69       122       0     0      9
-covered    sq        200     200         0       0     0      0
-covered    all      2000    1714       249       2     0     35
-uncovered  all       500     491         0       9     0      0
-=========  ======  =====  ======  ========  ======  ====  =====
+=========  ======  =====  ======  ========  ======  ======  ====  =====
+Class      Unit    Flips  Masked  Detected  Silent  Timing  Hang  Other
+=========  ======  =====  ======  ========  ======  ======  ====  =====
+covered    add       200     194         6       0       0     0      0
+covered    bdiv      200     147        53       0       0     0      0
+covered    bmul      200     196         4       0       0     0      0
+covered    cb        200     196         4       0       0     0      0
+covered    ddiv      200     169        31       0       0     0      0
+covered    dmul      200     153        47       0       0     0      0
+covered    e1        200     195         5       0       0     0      0
+covered    lq        200      63       137       0       0     0      0
+covered    rf        200      69       131       0       0     0      0
+covered    sq        200      74       126       0       0     0      0
+covered    all      2000    1456       544       0       0     0      0
+uncovered  all       500     488         2      10       0     0      0
+=========  ======  =====  ======  ========  ======  ======  ====  =====
 
-Two flips into covered flops ended in silent corruption, both in the decimal
-divider: ``u_div.u_ddiv.ddiv_norm1_e3[84]`` in cycle 111 and
-``u_div.u_ddiv.ddiv_quo_it[56]`` in cycle 270, each leaving a wrong value
-with good parity in a register. The target of no silent corruption from
-covered state is therefore missed. The uncovered flips (aligner, rounder,
-unpack, pack, exponents and control) ended in silent corruption in 9 of 500
-runs (1.8 %), spread over ``rdq_add``, ``rdq_aln``, ``rdq_bmul``,
-``rdq_div``, ``rdq_dmul``, ``rdq_iss`` and ``rdq_rf``.
+No flip into a covered flop ended silent in this run. All 200 ``lq``
+flips and 198 of the 200 ``sq`` flips were made while their flop held
+data. 134 runs carried a timing note, and each of them ended detected. The
+plan of seed 1 draws the same covered flips on the tree before the divider
+check changes, where two of them left a wrong register value with good
+parity: flip 986 (``u_div.u_ddiv.ddiv_norm1_e3`` bit 84, in cycle 111 of
+its stream, during a ``DIV`` in D64) and flip 1277
+(``u_div.u_ddiv.ddiv_quo_it`` bit 56, in cycle 270, during a ``SQRT`` in
+D128). On this commit both end with a ``CHK`` trap of the divider check.
+
+The uncovered flips ended in silent corruption in 10 of 500 runs (2.0 %).
+They fell in ``rdq_add`` (3), ``rdq_aln`` (2), ``rdq_dmul`` (2),
+``rdq_bdiv`` (1), the issue queue (1) and a store queue address (1).
+
+The same commit was also run with seed 2 (``make faults FAULT_SEED=2``, 2
+jobs, 12 min 25 s of wall time, 20.9 min of user plus system time). Of its
+2,000 covered flips, 1,425 ended masked, 574 detected and 1 silent. Of its
+500 uncovered flips, 487 ended masked, 2 detected, 10 silent (2.0 %) and 1
+in a hang (``u_iss.u_cb.gen_entry[5].dst_q`` bit 4). The silent covered
+flip is flip 1089, ``u_div.u_bdiv.bdiv_qm`` bit 59 in cycle 27 of its
+stream, while the binary divider was running a ``SQRT`` in B128 with RTZ.
+The root written to the register differs from the model in its low 32
+bits, with good parity and no trap. The flip ends the same way when it is
+run alone, and also on the tree before the divider check changes. The
+target of no silent corruption from covered state is therefore missed on
+this commit.
 
 6  Limits
 =========
