@@ -1290,11 +1290,16 @@ else.
    * - ``bdiv``
      - ``test_div_fault`` (``test_div_fault_decimal``,
        ``test_div_fault_binary``, ``test_div_fault_capture``,
-       ``test_div_fault_alias``), built with ``RDQ_FAULT_RUN``
+       ``test_div_fault_alias``, ``test_div_fault_free_bits``,
+       ``test_div_fault_free_digits_decimal``), built with
+       ``RDQ_FAULT_RUN``
      - every covered group of both dividers, held operands flipped in the
        cycle the divider first reads them, quotient and root flips with a
        divisor or 2S + delta of 0 modulo the check, and a cancel in the
-       hand-over cycle or in E5
+       hand-over cycle or in E5. The last two tests flip a root register
+       bit or digit below the digit place in the register that a root step
+       reads, where the remainder error is 0 modulo the check. They fail on
+       this design and are listed in ``dv/known_failures.txt``
    * - ``rf``
      - ``test_rf_parity`` (``test_reg_parity_ports``, ``test_load_parity``),
        ``test_rf_fault`` (16 tests), built with ``RDQ_FAULT_RUN``

@@ -89,12 +89,14 @@ def root_start(x_top):
 # ----------------------------------------------------------------------------
 # Recurrence
 # ----------------------------------------------------------------------------
-def run(nsig0, nsig1, sqrt_op, odd=False):
+def run(nsig0, nsig1, sqrt_op, odd=False, flip=None, digits=None):
     """Returns (q, qm, w) after the iterations, as the RTL holds them.
 
     Divide: w0 = x/4, or x/2 when x < d, with d = nsig1. Square root: x is
     nsig/4, or nsig/2 for an odd exponent, and the recurrence starts from S2
-    and w2 = 16(x - S2^2)."""
+    and w2 = 16(x - S2^2). flip = (count, register, bit) inverts one bit of
+    "q" or "qm" ahead of the step of that count, and digits, a list, takes
+    the selected digits in step order."""
     if sqrt_op:
         shift = 3 if odd else 2
         x = nsig0 << shift
@@ -111,13 +113,20 @@ def run(nsig0, nsig1, sqrt_op, odd=False):
         skip = 0
     wc = 0
     mask = 1 << (FRAC - 2 - 2 * skip)
-    for _ in range(ITERATIONS - skip):
+    for count in range(skip, ITERATIONS):
+        if flip is not None and flip[0] == count:
+            if flip[1] == "q":
+                q ^= 1 << flip[2]
+            else:
+                qm ^= 1 << flip[2]
         estimate = signed(((ws << 2) >> (WIDTH - EST_W)) + ((wc << 2) >> (WIDTH - EST_W)), EST_W)
         if sqrt_op:
             index = 7 if (q >> FRAC) & 1 else (q >> (FRAC - 4)) & 7
         else:
             index = (d >> (FRAC - 3)) & 7
         s = select(estimate, index)
+        if digits is not None:
+            digits.append(s)
         mag = abs(s)
         if s == 0:
             term, cin = 0, 0

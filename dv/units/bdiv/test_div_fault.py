@@ -12,6 +12,7 @@ import math
 
 import cocotb
 
+import bdivref
 from divbench import ALL_RM, LAT_DIV, K_DIV, DivOp, Timeline, b128, start
 from rdq_model import defs
 from rdq_model.decfmt import DEC64, DEC128, FINITE, DecRecord, decode, encode
@@ -405,6 +406,72 @@ def alias_cases(rng):
 
 
 # ----------------------------------------------------------------------------
+# Root register bits below the digit place
+# ----------------------------------------------------------------------------
+def root_free_flip(sig, exp, flip):
+    """Runs the binary root with one bit of Q or QM inverted ahead of a step
+    and returns (wrong, relation, digit_sum): whether the root differs from
+    the fault-free one, and whether the root relation and the digit-sum
+    compare of the tail move, both modulo 15."""
+    odd = exp % 2 == 0
+    x = sig * (8 if odd else 4)
+    start = bdivref.root_start(x >> (bdivref.FRAC - 10))
+
+    def root(flip):
+        digits = []
+        q, qm, w = bdivref.run(sig, 0, True, odd, flip=flip, digits=digits)
+        quot = (qm if w < 0 else q) % (1 << bdivref.FRAC)
+        raw = quot + int(w < 0)
+        total = (start << 112) + sum(digit << (114 - 2 * count)
+                                     for count, digit in enumerate(digits, start=2))
+        return quot, (x << 116) - raw * raw - w, raw - total
+
+    good, _, _ = root(None)
+    quot, relation, digit_sum = root(flip)
+    return quot != good, relation % 15 != 0, digit_sum % 15 != 0
+
+
+def free_bit_cases(rng):
+    """A bit below the digit place of the root registers feeds the remainder
+    through 2S in every step until the digits reach it, and the OR of the
+    digits can then absorb it. The root relation moves by the remainder
+    error alone, which is 0 modulo 15 for about one flip in fifteen. The
+    first case repeats the campaign flip into bdiv_qm bit 59 that ended
+    silent, and the others are drawn so that the tail relations stay
+    unchanged and the root is wrong."""
+    sqrt_rtz = DivOp(SQRT, defs.RM_RTZ, 0x400bfb6c24755eb444fe15b70ab0d12a)
+    cases = [Case(sqrt_rtz, [BDIV + "bdiv_qm"], [59], 14, BDIV_BIT,
+                  "b128 root qm bit 59 below the digits")]
+    found = {"q": 0, "qm": 0}
+    while min(found.values()) < 3:
+        sig, exp, a = bin_normal(rng)
+        count = rng.randrange(4, 40)
+        name = rng.choice(("q", "qm"))
+        place = 114 - 2 * count
+        bit = rng.randrange(max(place - 40, 0), place - 2)
+        wrong, relation, digit_sum = root_free_flip(sig, exp, (count, name, bit))
+        if not wrong or relation or digit_sum or found[name] == 3:
+            continue
+        found[name] += 1
+        cases.append(Case(DivOp(SQRT, rng.choice(ALL_RM), a), [BDIV + "bdiv_" + name], [bit],
+                          count, BDIV_BIT, f"b128 root {name} bit {bit} below the digits"))
+    return cases
+
+
+def free_digit_cases():
+    """The same flips in the decimal root, where a digit below the place
+    feeds 2S and is replaced when the steps reach it. These two were found
+    by a sweep of such flips, with a wrong root and both tail relations
+    unchanged modulo 9."""
+    return [
+        Case(DivOp(SQRT, defs.RM_RTZ, 0x3dd739ff76971d07, fmt=defs.FMT_D64),
+             [DDIV + "ddiv_quom_it"], [100], 5, DDIV_BIT, "d64 root qm digit 25 bit 0"),
+        Case(DivOp(SQRT, defs.RM_RNA, 0x2eaf1f259e1d8bcf, fmt=defs.FMT_D64),
+             [DDIV + "ddiv_quom_it"], [107], 7, DDIV_BIT, "d64 root qm digit 26 bit 3"),
+    ]
+
+
+# ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
 @cocotb.test()
@@ -440,3 +507,21 @@ async def test_div_fault_alias(dut):
     rng = seeded("test_div_fault_alias", dut._log)
     await start(dut)
     await run_cases(dut, alias_cases(rng), "aliasing flips", rng)
+
+
+@cocotb.test()
+async def test_div_fault_free_bits(dut):
+    """Root register bits below the digit place, which feed the remainder
+    and leave no trace in the tail relations."""
+    rng = seeded("test_div_fault_free_bits", dut._log)
+    await start(dut)
+    await run_cases(dut, free_bit_cases(rng), "free root bit flips", rng)
+
+
+@cocotb.test()
+async def test_div_fault_free_digits_decimal(dut):
+    """Decimal root register digits below the digit place. The decimal
+    check has no step compare, so these flips end with no report."""
+    rng = seeded("test_div_fault_free_digits_decimal", dut._log)
+    await start(dut)
+    await run_cases(dut, free_digit_cases(), "free decimal root digit flips", rng)
