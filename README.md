@@ -139,14 +139,14 @@ that measured it. Timing figures are for ASAP7 at 2353 ps (425 MHz).
 | Square root selection thresholds               | hold in every step | every bound holds, smallest margin 0.09 of the digit weight (second step) | dsqrt-bounds |
 | Top-level, unit and model tests               | all pass        | 877 passed, 0 failed, no known failure listed (the model tests, the unit benches and the top-level modules, the fault modules included) | test |
 | False alarms of the checks                    | none            | no `CHK` or `PAR` report and no check output high in any fault-free test: every bound checker asserts its unit's check outputs low, and the scoreboard reports an unpredicted `CHK` or `PAR` trap | test |
-| Checks that fire on an injected fault         | each check in each radix and format it serves | every check fails at least once in the top-level fault modules (`test_top_err_*` and `test_top_iss_errors`, 5 modules, 30 tests) and every covered flop group in the unit benches, both deferred cases included | test |
-| Silent corruption from a flip in covered state | none           | on the tree before the last changes to the converter checks, the host words check and the store queue check: 2 of 2,000 flips into covered flops left a wrong register value with no trap (`u_div.u_ddiv.ddiv_norm1_e3[84]`, `u_div.u_ddiv.ddiv_quo_it[56]`), 249 detected, 1,714 masked, 35 ended otherwise (known issues) | faults |
-| Silent corruption from a flip in uncovered state | reported, no target | 9 of 500 flips (1.8 %) | faults |
+| Checks that fire on an injected fault         | each check in each radix and format it serves | every check fails at least once in the top-level fault modules (`test_top_err_*` and `test_top_iss_errors`, 6 modules, 52 tests, the divider checks' capture-cycle and residue-alias cases included) and every covered flop group in the unit benches, both deferred cases included | test |
+| Silent corruption from a flip in covered state | none           | seed 1: 0 of 2,000 flips (544 detected, 1,456 masked); seed 2 (`FAULT_SEED=2`): 1 of 2,000, `u_div.u_bdiv.bdiv_qm[59]` during a binary128 square root (574 detected, 1,425 masked). Missed (known issues) | faults |
+| Silent corruption from a flip in uncovered state | reported, no target | 10 of 500 flips (2.0 %) with seed 1 and with seed 2 | faults |
 | Residue generator equal to the value modulo m | every width used | proved for every width the RTL instantiates, modulo 9, 15 and 3, signed and unsigned, and the residue product for all 256 input pairs (18 runs) | formal |
 | Seed sweep, 20 seeds                          | no mismatch, spread 0 | release 1.2 tree: 520 tests, 1,743,566 operations, 0 mismatches, spread 0 for every class. Not run again on this tree | sweep |
 | Clock, full design synthesized                | 425 MHz         | release 1.2 RTL: met by the layout estimate (99.3 ps), 228,934 cells; -165.6 ps before buffer repair. Not run again on this tree | synth |
-| Clock, placed and routed per unit             | 425 MHz, WC and BC, setup and hold | 31 of 31 runs pass (`rdq_iss` as 11 parts, `rdq_bmul` as 4, `rdq_dmul` as 6, three whole-unit checks and 7 units); every net routed, 0 router violations, no negative setup or hold slack at WC or BC. `rdq_unp`, `rdq_aln`, `rdq_rnd` and `rdq_pak` did not change and keep their earlier runs | pnr |
-| Routed netlists equal to the RTL              | every run       | `rdq_div` and the four parts and the whole unit of `rdq_bmul` proved equal on their RTL with the residue checks before the last change to the radix converter checks; the other runs of this tree were not proved again (release 1.2: 23 of 23 runs and both whole-unit runs) | pnr-equiv |
+| Clock, placed and routed per unit             | 425 MHz, WC and BC, setup and hold | 34 of 34 runs pass (`rdq_iss` as 11 parts, `rdq_bmul` as 4, `rdq_dmul` as 6, `rdq_div` as 3, four whole-unit checks and 6 units); every net routed, 0 router violations, no negative setup or hold slack at WC or BC | pnr |
+| Routed netlists equal to the RTL              | every run       | 34 of 34 runs proved, the four whole-unit runs included | pnr-equiv |
 | Synthesized top, one mixed top-level test     | passes          | release 1.2 RTL: passes (`test_random_mixed`, 165 operations, 0 mismatches). Not run again on this tree | gls |
 | Synthesized top from X, control outputs after reset | all known | release 1.2 RTL: all known in each of the 64 cycles after reset (`test_top_xstart` on the netlist). Not run again on this tree | gls |
 | Line and branch coverage, top-level tests     | 90 %            | 99.7 % lines (4,170 of 4,183), 99.8 % branches (1,679 of 1,682), fault modules included | coverage |
@@ -231,19 +231,22 @@ error. Its results are in `rtl/gen/xcv_search.txt` and its method in
 Each corner is timed in a timing mode of its own, so the port clock takes
 that corner's clock tree latency in hold repair and in the final report.
 Port delays come from the stage that drives or takes each port at the top
-and are listed in `syn/rdq_unit.sdc`. `rdq_iss`, `rdq_bmul` and, with its
-residue checks, `rdq_dmul` pass 40,000 cells, so their submodules run apart
-and a run of the whole unit serves as a check of its own glue logic:
-`rdq_iss` as eleven parts, `rdq_bmul` as four (the array, the FMA, the
-decimal integer conversions and the radix conversion block `rdq_bmul_xcv`)
-and `rdq_dmul` as six (the FMA placement, the multiples, the digit sums, the
-window, the fold and the residue checks). The budgets of the submodules'
-ports are measured from a synthesis of their unit by `make pnr-budgets`. The
-figures below are slack in ps from `make pnr`, with the area of each run on
-release 1.2, and the wall time of each run with 2 threads on a machine
-shared with other jobs. `rdq_unp`, `rdq_aln`, `rdq_rnd` and `rdq_pak` did
-not change with the checks, and their figures come from the RTL with the
-radix conversions. Every other run was made on this tree's RTL.
+and are listed in `syn/rdq_unit.sdc`. `rdq_iss`, `rdq_bmul`, `rdq_dmul` and,
+with its residue checks, `rdq_div` pass 40,000 cells, so their submodules
+run apart and a run of the whole unit serves as a check of its own glue
+logic: `rdq_iss` as eleven parts, `rdq_bmul` as four (the array, the FMA,
+the decimal integer conversions and the radix conversion block
+`rdq_bmul_xcv`), `rdq_dmul` as six (the FMA placement, the multiples, the
+digit sums, the window, the fold and the residue checks) and `rdq_div` as
+three (the early-commit decision, the decimal and the binary divider). The
+budgets of the submodules' ports are measured from a synthesis of their
+unit by `make pnr-budgets`. The figures below are slack in ps from `make
+pnr`, with the area of each run on release 1.2, and the wall time of each
+run with 2 threads on a machine shared with other jobs. Every run was made
+on this tree's RTL and constraints; the `rdq_iss` runs were made before the
+constraint changes of the other units, whose rows they do not read. Every
+routed netlist was proved equal to its RTL by `make pnr-equiv` (34 of 34
+runs, the four whole-unit runs included).
 
 | Run              | Synthesis cells | Routed cells | Area (um2) | Area, release 1.2 | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Result | Wall time (s) |
 |------------------|-----------------|--------------|------------|-------------------|----------|---------|----------|---------|-----|----------|--------|---------------|
@@ -258,26 +261,29 @@ radix conversions. Every other run was made on this tree's RTL.
 | rdq_iss_div | 92 | 159 | 18.5 | 18.5 | 102.1 | 22.2 | 190.6 | 19.5 | 0 | 0 | pass | 145 |
 | rdq_iss_dec | 107 | 158 | 13.4 | 13.2 | 131.0 | 82.4 | 309.7 | 45.9 | 0 | 0 | pass | 131 |
 | rdq_iss_cr | 101 | 138 | 12.9 | 12.9 | 43.2 | 37.0 | 130.9 | 25.0 | 0 | 0 | pass | 118 |
-| rdq_rf | 30,855 | 36,206 | 5,547.9 | 5,071.7 | 63.3 | 38.0 | 375.6 | 18.3 | 0 | 0 | pass | 239 |
-| rdq_unp | 2,441 | 2,924 | 329.4 | 329.4 | 245.7 | 32.3 | 324.7 | 23.3 | 0 | 0 | pass | 40 |
-| rdq_aln | 8,415 | 9,550 | 1,153.3 | 1,153.3 | 334.9 | 30.8 | 656.0 | 12.7 | 0 | 0 | pass | 69 |
-| rdq_add | 15,867 | 18,018 | 2,009.1 | 1,197.0 | 70.9 | 34.5 | 799.8 | 9.9 | 0 | 0 | pass | 151 |
-| rdq_rnd | 10,538 | 11,803 | 1,358.3 | 1,358.3 | 295.6 | 10.9 | 373.7 | 12.3 | 0 | 0 | pass | 76 |
-| rdq_pak | 703 | 1,017 | 94.7 | 94.7 | 189.6 | 81.3 | 1,028.5 | 45.8 | 0 | 0 | pass | 35 |
-| rdq_bmul_arr | 3,941 | 4,663 | 622.6 | 653.6 | 35.2 | 87.7 | 469.1 | 48.9 | 0 | 0 | pass | 61 |
-| rdq_bmul_fma | 18,236 | 19,442 | 2,377.4 | 2,112.0 | 55.2 | 34.2 | 93.2 | 12.0 | 0 | 0 | pass | 148 |
-| rdq_bmul_cvt | 6,823 | 7,294 | 795.3 | 592.4 | 146.0 | 28.8 | 435.3 | 15.2 | 0 | 0 | pass | 94 |
-| rdq_bmul_xcv | 32,887 | 34,959 | 4,250.8 | 3,578.3 | 77.9 | 22.7 | 104.3 | 13.0 | 0 | 0 | pass | 376 |
-| rdq_dmul_fma | 10,073 | 11,999 | 1,574.9 | new | 275.7 | 32.3 | 354.4 | 9.5 | 0 | 0 | pass | 188 |
-| rdq_dmul_mult | 1,330 | 2,003 | 161.5 | new | 681.2 | 68.1 | 991.0 | 39.0 | 0 | 0 | pass | 144 |
-| rdq_dmul_sums | 3,505 | 4,796 | 482.5 | new | 698.3 | 90.0 | 1,359.3 | 47.9 | 0 | 0 | pass | 114 |
-| rdq_dmul_win | 2,774 | 3,325 | 327.9 | new | 404.5 | 137.9 | 1,103.7 | 71.6 | 0 | 0 | pass | 142 |
-| rdq_dmul_fold | 13,145 | 14,998 | 1,858.5 | new | 182.0 | 27.6 | 280.6 | 15.2 | 0 | 0 | pass | 302 |
-| rdq_dmul_res | 6,575 | 9,546 | 959.7 | new | 92.9 | 38.9 | 468.7 | 19.7 | 0 | 0 | pass | 298 |
-| rdq_div | 39,800 | 42,600 | 5,062.8 | 3,815.4 | 91.9 | 33.0 | 411.7 | 10.3 | 0 | 0 | pass | 295 |
+| rdq_rf | 30,945 | 36,254 | 5,578.1 | 5,071.7 | 53.3 | 36.3 | 93.8 | 18.4 | 0 | 0 | pass | 848 |
+| rdq_unp | 2,441 | 2,924 | 329.4 | 329.4 | 245.7 | 32.3 | 324.7 | 23.3 | 0 | 0 | pass | 87 |
+| rdq_aln | 8,415 | 9,550 | 1,153.3 | 1,153.3 | 334.9 | 30.8 | 656.0 | 12.7 | 0 | 0 | pass | 232 |
+| rdq_add | 15,867 | 18,018 | 2,009.1 | 1,197.0 | 70.9 | 34.5 | 799.8 | 9.9 | 0 | 0 | pass | 614 |
+| rdq_rnd | 10,538 | 11,803 | 1,358.3 | 1,358.3 | 295.6 | 10.9 | 373.7 | 12.3 | 0 | 0 | pass | 378 |
+| rdq_pak | 703 | 1,017 | 94.7 | 94.7 | 189.6 | 81.3 | 1,028.5 | 45.8 | 0 | 0 | pass | 113 |
+| rdq_bmul_arr | 3,917 | 4,686 | 622.1 | 653.6 | 30.4 | 88.0 | 470.6 | 49.0 | 0 | 0 | pass | 74 |
+| rdq_bmul_fma | 18,453 | 19,677 | 2,393.1 | 2,112.0 | 69.4 | 32.1 | 105.2 | 9.9 | 0 | 0 | pass | 196 |
+| rdq_bmul_cvt | 6,727 | 7,184 | 790.0 | 592.4 | 61.6 | 21.9 | 138.6 | 15.0 | 0 | 0 | pass | 121 |
+| rdq_bmul_xcv | 32,871 | 34,826 | 4,226.4 | 3,578.3 | 52.8 | 29.7 | 99.2 | 14.3 | 0 | 0 | pass | 379 |
+| rdq_dmul_fma | 10,087 | 11,953 | 1,574.9 | new | 267.2 | 31.0 | 343.1 | 10.2 | 0 | 0 | pass | 120 |
+| rdq_dmul_mult | 1,330 | 2,003 | 161.5 | new | 681.2 | 68.1 | 991.0 | 39.0 | 0 | 0 | pass | 58 |
+| rdq_dmul_sums | 3,505 | 4,796 | 482.5 | new | 698.3 | 90.0 | 1,359.3 | 47.9 | 0 | 0 | pass | 75 |
+| rdq_dmul_win | 2,774 | 3,325 | 327.9 | new | 404.5 | 137.9 | 1,103.7 | 71.6 | 0 | 0 | pass | 92 |
+| rdq_dmul_fold | 13,173 | 15,057 | 1,858.2 | new | 154.4 | 13.7 | 263.1 | 13.8 | 0 | 0 | pass | 143 |
+| rdq_dmul_res | 6,369 | 9,442 | 946.3 | new | 76.3 | 35.1 | 176.1 | 19.9 | 0 | 0 | pass | 117 |
+| rdq_div_ec | 183 | 291 | 29.5 | new | 515.0 | 13.6 | 1,345.2 | 15.0 | 0 | 0 | pass | 56 |
+| rdq_ddiv | 32,111 | 34,061 | 4,024.7 | new | 62.8 | 35.1 | 174.1 | 14.9 | 0 | 0 | pass | 350 |
+| rdq_bdiv | 7,734 | 8,393 | 1,020.2 | new | 97.7 | 32.4 | 177.0 | 16.5 | 0 | 0 | pass | 101 |
 | rdq_iss, whole | 45,373 | 51,366 | 7,260.5 | 6,611.3 | 92.5 | 40.0 | 211.6 | 9.6 | 0 | 0 | pass | 438 |
-| rdq_bmul, whole | 69,064 | 72,467 | 8,828.2 | 7,372.7 | 193.0 | 36.9 | 461.7 | 12.9 | 0 | 0 | pass | 603 |
-| rdq_dmul, whole | 44,064 | 48,024 | 6,270.6 | 5,193.3 | 159.7 | 36.4 | 493.0 | 9.7 | 0 | 0 | pass | 861 |
+| rdq_bmul, whole | 69,069 | 72,764 | 8,841.8 | 7,372.7 | 111.2 | 37.4 | 204.3 | 10.9 | 0 | 0 | pass | 529 |
+| rdq_dmul, whole | 44,209 | 48,659 | 6,278.3 | 5,193.3 | 135.7 | 37.1 | 219.6 | 9.8 | 0 | 0 | pass | 370 |
+| rdq_div, whole | 40,057 | 42,868 | 5,125.6 | 3,815.4 | 72.3 | 38.8 | 220.7 | 14.4 | 0 | 0 | pass | 411 |
 
 ## Known issues
 
@@ -290,8 +296,8 @@ Timing and layout:
   layout with one of them in a single mode shows the WC port clock latency
   at BC as well. Five runs end with hold slack below the 10 ps repair
   margin at BC, though positive: `rdq_iss_ctl` (9.6 ps), the whole-`rdq_iss`
-  check (9.6 ps), `rdq_add` (9.9 ps), `rdq_dmul_fma` (9.5 ps) and the
-  whole-`rdq_dmul` check (9.7 ps).
+  check (9.6 ps), `rdq_add` (9.9 ps), `rdq_bmul_fma` (9.9 ps) and the
+  whole-`rdq_dmul` check (9.8 ps).
 - Before buffer repair the full design misses the clock by 165.6 ps
   (`make synth` on the RTL with decimal FMA and square root, 228,934 cells,
   total -19,059.4 ps over 279 endpoints), from `u_bmul.bmul_take_e2` to
@@ -308,14 +314,14 @@ Timing and layout:
   from the tree before the divider residue checks. The layout of `rdq_div`
   with those checks meets setup with 91.9 ps to spare at WC (`make pnr`).
 - The parts of `rdq_bmul` on the last iteration's path meet setup at WC
-  with the least margin: `rdq_bmul_arr` (35.2 ps), `rdq_bmul_fma` (55.2 ps)
-  and `rdq_bmul_xcv` (77.9 ps), with the residue checks and the budgets
+  with the least margin: `rdq_bmul_arr` (30.4 ps), `rdq_bmul_fma` (69.4 ps)
+  and `rdq_bmul_xcv` (52.8 ps), with the residue checks and the budgets
   measured again for them. This path runs from `bmul_take_e2` through the
   Booth select, the array and the resolve adder of `rdq_bmul` into the
   product flops of the FMA and of the radix conversions. Before the residue
   checks the three parts met setup by 18.3, 23.4 and 26.3 ps, and on the
   first tree with the radix conversions they missed by 12.3, 6.6 and 4.7 ps.
-  The run of the whole `rdq_bmul` meets setup with 193.0 ps to spare. The
+  The run of the whole `rdq_bmul` meets setup with 111.2 ps to spare. The
   part budgets take the latest arrival and the earliest required time of
   each port from the unit's synthesis before buffer repair, and add 50 ps of
   wire at both ends of a part, so a path through two parts is charged that
@@ -323,17 +329,37 @@ Timing and layout:
 - The adder's check takes most of the adder's spare time: `rdq_add` meets
   setup at WC with 70.9 ps (423.7 ps before), on the check's own E5
   prediction tree, and its E4 pair residues sit behind the injection logic.
-  The decimal divider's checks leave `rdq_div` 91.9 ps (137.6 ps before),
-  and `rdq_iss_cb` meets setup with 29.2 ps once the host words check of the
-  completion buffer was registered (its first layout missed by 59.6 ps on
-  that check in front of the trap decision).
-- The store error `rf_st_error` is budgeted as an output of `rdq_rf` for
-  1,500 ps of logic behind it (the deferred decision and the flush taken by
-  the multipliers) and as an input of `rdq_iss` arriving 450 ps after the
-  edge. The two budgets do not meet in the middle, because the path from the
-  store queue's flops through the issue unit's flush into the multipliers
-  crosses three units, and the layouts of the units check it only in parts.
-  The path is not timed as a whole.
+  The divider checks leave the decimal divider 62.8 ps and the whole
+  `rdq_div` 72.3 ps (137.6 ps before the checks), on the tree select of the
+  multiple compares, and `rdq_iss_cb` meets setup with 29.2 ps once the
+  host words check of the completion buffer was registered (its first
+  layout missed by 59.6 ps on that check in front of the trap decision).
+- The ports added with the error detection are budgeted in pairs, so that
+  the driver's latest allowed arrival is no later than the arrival the
+  taker assumes, except three. The store error `rf_st_error` is budgeted
+  as an output of `rdq_rf` for 1,500 ps of logic behind it and as an input
+  of `rdq_iss` arriving after 400 ps of logic. It does not come from flops
+  alone: a layout of `rdq_rf` with the paired budget missed by 206.8 ps,
+  with the port reached about 585 ps after the edge at WC through the word
+  parity and send select of the store queue, and `rdq_iss` leaves about
+  250 ps on its path from that input to the flush. The path from the store
+  queue's flops through the issue unit's flush into the multipliers crosses
+  three units, and the layouts check it only in parts, so it is not timed
+  as a whole. `ldq_wb_par` and `add_chk_e8` come from flops, but reach their
+  ports about 145 ps after the edge, against the 100 ps that a flop input
+  row of the taker assumes, so the paired rows missed by about 50 ps in
+  layout. This 45 ps gap holds for every flop input row of the file. Older
+  pairs also exceed one cycle when their two rows are added (`rf_rdata*`,
+  `rf_raddr*`, the port 0 and port 1 write data, the load and store request
+  ports, `ldq_wb_*`, `iss_flush` into the multipliers and
+  `iss_div_cancel`).
+- The part budgets of `rdq_iss` are those of the release 1.2 measure with
+  the rows added for the error detection. Measured again on this tree,
+  `make pnr-budgets UNIT=rdq_iss` changes 249 of 385 rows, gives output
+  rows past one cycle (`ctl_div_e8`, `ctl_valid_all`, `div_early`) and does
+  not reproduce row for row between two runs, so the committed rows were
+  kept. The run of the whole `rdq_iss` meets setup and hold at both
+  corners.
 - Hold uncertainty in `syn/rdq_unit.sdc` is 20 ps against 60 ps for setup.
 - The radix conversion block `rdq_bmul_xcv` is placed and routed as one
   part of about 27,000 cells, with its table, serial multiplier and
@@ -402,15 +428,36 @@ Design:
 
 Error detection:
 
-- Two of the 2,000 flips of the fault campaign (`make faults`) into covered
-  flops left a wrong register value with good parity and no trap, both in
-  the decimal divider: `u_div.u_ddiv.ddiv_norm1_e3[84]` (the normalized
-  operand, in the cycle it is captured, which the held-operand check does
-  not see) and `u_div.u_ddiv.ddiv_quo_it[56]` (a quotient digit flipped
-  where the divisor residue hides it). The target of no silent corruption
-  from covered state is missed. The campaign ran on the tree before the last
-  changes to the radix converter checks, the registered host words check
-  and the store queue check, and was not run again.
+- The fault campaign (`make faults`, seed 1) leaves no flip into a covered
+  flop silent, but a second plan drawn with seed 2 (`make faults
+  FAULT_SEED=2`) found one: `u_div.u_bdiv.bdiv_qm[59]`, flipped in cycle 27
+  of its stream while the binary divider ran a binary128 `SQRT`, left the
+  root wrong in its low 32 bits with good parity and no trap. It repeats
+  alone (`make faults-replay`) and on the tree before this session's
+  divider check changes. A binary root step forms its 2S term
+  from the root register `bdiv_q` after a positive digit and from `bdiv_qm`
+  after a negative one, and no check reads these registers during the
+  steps. A flipped bit below the digit place in the register that a step
+  reads changes the remainder of every later step and is overwritten in
+  the registers when the digits reach it, so the running digit residue
+  still matches the root register, and the error left in the final relation
+  is a multiple of 15 (0x5B2615 times 2^136 here). The decimal root step
+  has the same hole (`ddiv_quo_it` and `ddiv_quom_it` feed its 2S, 4S, 10S
+  and 10SM terms, and the error can be a multiple of 9). The unit bench
+  cases `test_div_fault_free_bits` (this flip and six more of its class)
+  and `test_div_fault_free_digits_decimal` (two decimal64 roots) end with a
+  wrong root and no report and are listed in `dv/known_failures.txt`. A
+  compare of the register each root step reads with the running digit
+  residue would close the hole, and was not built into this tree. The target of no silent corruption
+  from covered state is therefore missed.
+- The two decimal divider flips that were silent in the earlier campaign
+  (`ddiv_norm1_e3[84]` in its capture cycle and `ddiv_quo_it[56]`, a root
+  digit hidden by its residue) now trap with `CHK`. The divider checks take
+  their operands' residues in E2 from the unpack flops and keep a running
+  residue of the selected quotient or root digits, which the tail compares
+  with the residue of the quotient register. The unpack flops that feed
+  those residues are uncovered, so a flip there in E2 enters both the held
+  operand and its reference residue and is not seen.
 - The residue checks leave state uncovered that the campaign counts as
   uncovered: the aligner, the normalizer, the rounder's digit selection, the
   pack stage, exponents and control, the windows and hand-over flops of the
@@ -422,17 +469,18 @@ Error detection:
   conversions, which run the array on operands they never read. The
   dividers do not judge special results or a zero quotient or root.
 - A check misses an error that is a multiple of its modulus (9 or 15, 3 for
-  the converters), so a flipped quotient digit goes unseen when the divisor's
-  residue is 0, a flipped root digit when 2S plus the change is 0, and two
-  flips that together change a digit by 9 or 15. Parity misses an even
-  number of flips in one word. A flop that the datapath and its check read
-  in the same cycle is blind in that cycle (`fma_f1_cfield`, `prod_y` in
-  cycle 27, `xd2b_sig` in cycle 10, the held decimal divider operands in
-  their capture cycle), and the registered host words check of the
-  completion buffer misses a flip in the commit cycle itself.
+  the converters), such as two flips that together change a digit by 9 or
+  15, and a flip in the top remainder digits or bits of a divider during
+  its steps can still cancel through the remainder's extra wraps. Parity
+  misses an even number of flips in one word. A flop that the datapath and
+  its check read in the same cycle is blind in that cycle (`fma_f1_cfield`,
+  `prod_y` in cycle 27, `xd2b_sig` in cycle 10), and the registered host
+  words check of the completion buffer misses a flip in the commit cycle
+  itself.
 - A flip of an integer converter flop in cycle 7, after its result was
-  taken, raises `BCVT` although the result is right. A flip in a check's own
-  flops can raise a check in the same way.
+  taken, raises `BCVT` although the result is right, and a flip of a held
+  divider operand after its last read raises `CHK` in the same way. A flip
+  in a check's own flops can raise a check too.
 - `mreq_lost_seen_q`, which keeps the store error of an offered store to one
   report, is not protected.
 - The engine proofs read the error masks, the entry check and the E8 check
@@ -442,15 +490,12 @@ Error detection:
   simulation checks.
 - The sign bit of `NEG`, `ABS` and `CPSGN` on the pass line takes a parity
   formed from data in E1 and is not covered from there to E8.
-- Area grows with the checks: `rdq_add` from 1,197.0 to 2,009.1 um2, `rdq_div`
-  from 3,815.4 to 5,062.8 um2, `rdq_dmul` from 5,193.3 to 6,270.6 um2 (past
-  40,000 cells, so it is now placed and routed as six parts beside the whole
-  unit), the whole `rdq_bmul` from 7,372.7 to 8,890.2 um2 and `rdq_iss` from
-  6,611.3 to 7,260.5 um2 (`make pnr`).
-- Not run again on this tree: `make sweep`, `make synth`, `make gls`, `make
-  coverage-toggle` and `make pnr-equiv` except for `rdq_div` and
-  `rdq_bmul`, so the figures of those targets in the table come from the
-  release 1.2 RTL.
+- Area grows with the checks (`make pnr`): `rdq_add` from 1,197.0 to 2,009.1
+  um2, `rdq_div` from 3,815.4 to 5,125.6 um2 (past 40,000 cells, so it is
+  now placed and routed as three parts beside the whole unit), `rdq_dmul`
+  from 5,193.3 to 6,278.3 um2 (placed and routed as six parts for the same
+  reason), the whole `rdq_bmul` from 7,372.7 to 8,841.8 um2, `rdq_iss` from
+  6,611.3 to 7,260.5 um2 and `rdq_rf` from 5,071.7 to 5,578.1 um2.
 
 Verification:
 
@@ -458,8 +503,23 @@ Verification:
   tool, and classifies whole flops by name patterns (`dv/faults/covered.txt`).
   Synthesis was not tried for the list. A flip lands in a random cycle, so
   most covered flips meet no operation and end masked, and the silent count
-  is the figure of interest. A flop that no pattern names is not flipped
-  (the check flops of `u_add.u_res` and `u_div.u_ddiv.u_res`).
+  is the figure of interest. The load and store queue flips are the
+  exception: their streams hold loads and stores, and each waits for a
+  cycle in which its flop holds data (with seed 1, all 200 load queue
+  flips and 198 of the 200 store queue flips found one). A flop that no pattern names is not flipped (the check
+  flops of `u_add.u_res` and `u_div.u_ddiv.u_res`). Only seeds 1 and 2 were
+  run. The bench samples the ports at the start of a cycle, so a flip in a
+  cycle in which a port transfers misses that transfer, except at the
+  request register.
+- The directed divider fault tests (`test_top_err_divider`) take some flip
+  cycles that `doc/architecture.rst` does not give from the campaign's
+  records, and their back-to-back divides never reach the overlap that the
+  divider checks guard, where the next divide's E2 falls in the E4 of the
+  one before, because the second divide issues one class latency after the
+  first.
+- The coverage of `rdq_res.v` is 16 of 24 lines: the eight lines not
+  counted are the body of its tree-size function, which runs only at
+  elaboration.
 - The fault-injection tests force or deposit flop values by name, so they
   depend on the flop names of `doc/architecture.rst` section 10, and under
   Verilator the forced nets are marked forceable in `dv/coverage_fault.vlt`.
@@ -534,9 +594,6 @@ Verification:
   defines `RDQ_FAULT_RUN` and makes public only the injection targets of
   `dv/coverage_fault.vlt`, the forced ones marked forceable, because a
   force through VPI acts as a deposit on any other variable.
-  `test_residue_binary_multiplier` stops at a model error in its BCVT case
-  (`dv/known_failures.txt`), so the BCVT mask bin is reached only by
-  `test_check_each_unit`, which forces the check net.
 - The coverage target runs the top-level tests alone. One branch arm
   (`rdq_ddiv.v` line 618, the exact arm of the preferred exponent) is
   reached only by the unit benches, which `make coverage-units` adds outside
