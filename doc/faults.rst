@@ -235,7 +235,7 @@ has no target.
 The campaign below was run by ``make faults`` with 2 jobs and seed 1 on
 commit ``b119364``, which holds the divider check changes of
 ``rdq_ddiv_res`` and ``rdq_bdiv_res`` and the campaign bench of sections 2
-and 4. Its RTL differs from that of the release only in the load of the
+and 4. Its RTL differs from that of this tree only in the load of the
 L1 request register of ``rdq_rf_mem``, which was rewritten afterwards with
 the same behaviour for the equivalence check. It took 17 min 49 s of wall time and 21.8 min of user plus system
 time on a machine shared with other jobs. The table gives the outcome of
