@@ -98,7 +98,9 @@ checked against the reference model:
   (modulo 9, 15 and 3) cover the compound adder with a copy of its registered
   carry nodes, the binary product, FMA fold and converters, the decimal
   product, multiples and FMA fold, and both dividers in divide and square
-  root, with the held operands and multiples checked after their last use.
+  root, with the held operands and multiples checked after their last use
+  against residues taken before they were captured, and the quotient or
+  root register checked against a running residue of its selected digits.
   A failure traps precisely with `PAR` or `CHK` and a mask in `retire_host`.
   The check of an early-committed divide and of a committed store's data are
   deferred errors that discard every uncommitted operation. No check adds a
@@ -624,17 +626,25 @@ Verification:
 
 CI:
 
-- `.ci/run` was timed from a clean clone with an empty `HOME` on all 8
-  cores of a machine that ran other jobs, on a tree that differs from this
-  one only in the documents and test comments. It took 17 min 3 s of wall
-  time and 127.5 min of user plus system time, and all six targets passed.
-  It was not timed on 2 cores. Its CPU time grew from the 51.4 min of
-  release 1.2 with the fault modules and their second coverage build, the
-  residue proofs, the issue unit proofs with the error rules (3 to 8 times
-  slower) and the busier machine. At the ratio of release 1.0 between this
-  machine and a slower one (65.3 and 112 min), it would take about 219 min
-  of CPU time there, above the 150-minute limit, so the limit is not shown
-  to hold.
+- `.ci/run` was timed from a clean clone with an empty `HOME`, limited to 2
+  cores by `taskset` while other jobs ran on the other six, on a tree that
+  differs from this one in the documents and in the two known-failing
+  divider bench cases, which run in about 2 s. It took 60 min 31 s of wall
+  time and 117.9 min of user plus system time, and all six targets passed.
+  The same run on the tree before the divider check changes took 60 min
+  46 s and 118.9 min. CPU time grew from the 51.4 min of release 1.2 with
+  the fault modules and their second Verilator build of the top (about
+  640 s to build), the residue proofs, the issue unit proofs with the error
+  rules and the injection tests. The measured figures are within the
+  limits of 90 min and 150 min, with about 21 % of the CPU limit to spare,
+  on this machine. A slower machine takes longer: release 1.0 took 65.3 min
+  of CPU time here and 112 min on a slower one, and at that ratio this tree
+  would take about 202 min of CPU time and 104 min of wall time there,
+  above both limits. No cut that drops nothing was found (below).
+- A shared build of the top for the fault modules, with the checkers'
+  fault switch read from a plusarg, saved the 640 s of the second build but
+  slowed the other modules by 37 to 79 %, so it was not kept
+  (`tools/README.rst` section 10).
 - Release 1.2 took 26 min 1 s of wall time and 51.4 min of CPU time on 2
   cores (taskset) and 7 min 18 s on 8. The tree with decimal FMA and square
   root had first taken 115.6 min of CPU time on 2 cores, and was cut back
