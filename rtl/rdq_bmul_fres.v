@@ -99,6 +99,9 @@ module rdq_bmul_fres (
   reg fres_carry0_copy;
   reg fres_carry1_copy;
 
+  // The carry copies must stay registers of their own, because synthesis
+  // would otherwise join them with the fold's equal carry flops.
+  (* dont_touch = "true" *)
   always @(posedge clk) begin
     if (fres_f1_valid) begin
       fres_pzero_f2    <= fres_pzero_f1;

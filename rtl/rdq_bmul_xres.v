@@ -435,6 +435,9 @@ module rdq_bmul_xres (
   // ===========================================================================
   reg [1:0] xres_wait;
 
+  // Kept apart from the converter's equal control flops, which synthesis
+  // would merge with them
+  (* dont_touch = "true" *)
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       xres_wait    <= 2'b00;

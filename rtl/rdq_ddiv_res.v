@@ -154,6 +154,8 @@ module rdq_ddiv_res (
     end
   end
 
+  // Kept apart from the divider's equal flops, which synthesis would merge
+  (* dont_touch = "true" *)
   always @(posedge clk) begin
     if (res_step) begin
       res_digit_neg_q <= res_digit_neg;
@@ -297,6 +299,7 @@ module rdq_ddiv_res (
   reg res_neg_t2;
   reg res_held_bad_t2;
 
+  (* dont_touch = "true" *)
   always @(posedge clk) begin
     if (res_tail) begin
       res_rem_t2 <= res_rem_r;

@@ -257,6 +257,9 @@ module rdq_dmul_res (
     res_rc_q <= res_rc;
   end
 
+  // Kept apart from the multiplier's equal control flops, which synthesis
+  // would merge with them
+  (* dont_touch = "true" *)
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       res_load_q     <= 1'b0;
