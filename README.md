@@ -145,7 +145,7 @@ that measured it. Timing figures are for ASAP7 at 2353 ps (425 MHz).
 | Silent corruption from a flip in covered state | none           | seed 1: 0 of 2,000 flips (544 detected, 1,456 masked); seed 2 (`FAULT_SEED=2`): 1 of 2,000, `u_div.u_bdiv.bdiv_qm[59]` during a binary128 square root (574 detected, 1,425 masked). Missed (known issues) | faults |
 | Silent corruption from a flip in uncovered state | reported, no target | 10 of 500 flips (2.0 %) with seed 1 and with seed 2 | faults |
 | Residue generator equal to the value modulo m | every width used | proved for every width the RTL instantiates, modulo 9, 15 and 3, signed and unsigned, and the residue product for all 256 input pairs (18 runs) | formal |
-| Seed sweep, 20 seeds                          | no mismatch, spread 0 | release 1.2 tree: 520 tests, 1,743,566 operations, 0 mismatches, spread 0 for every class. Not run again on this tree | sweep |
+| Seed sweep, 20 seeds                          | no mismatch, spread 0 | 520 tests, 1,743,566 operations, 0 mismatches, no check report, spread 0 for every class | sweep |
 | Clock, full design synthesized                | 425 MHz         | release 1.2 RTL: met by the layout estimate (99.3 ps), 228,934 cells; -165.6 ps before buffer repair. Not run again on this tree | synth |
 | Clock, placed and routed per unit             | 425 MHz, WC and BC, setup and hold | 34 of 34 runs pass (`rdq_iss` as 11 parts, `rdq_bmul` as 4, `rdq_dmul` as 6, `rdq_div` as 3, four whole-unit checks and 6 units); every net routed, 0 router violations, no negative setup or hold slack at WC or BC | pnr |
 | Routed netlists equal to the RTL              | every run       | 34 of 34 runs proved, the four whole-unit runs included | pnr-equiv |
@@ -177,9 +177,14 @@ every test of `test_top_random`, and `test_early_ack_random`,
 At this length the five grids of `test_top_dfma` run whole, where CI runs a
 fixed sample of each (every case, in three of the ten attributes).
 Every random stream carries radix conversions and decimal FMA and square
-root. On this tree it ran 520 tests with 1,743,566 operations in 32 min 55 s
-on 6 cores that it shared with another run, and found no failure and no
-mismatch. Load latency has no fixed value.
+root. On this tree's RTL it ran 520 tests with 1,743,566 operations, and
+found no failure, no mismatch and no check or parity report, since every
+bound checker asserts its unit's check outputs low. It ran as two halves of
+10 seeds side by side (`SWEEP_SEEDS`), 3 jobs each, on 6 cores shared with
+other jobs, in 1 h 56 min of wall time, and `dv/sweep_summary.py` gave the
+figures over all 20 seeds. The RTL differs from this tree's only in the
+synthesis attributes that keep some check flops apart. Release 1.2 took
+32 min 55 s. Load latency has no fixed value.
 
 | Class   | Shortest | Longest | Operations |
 |---------|----------|---------|------------|
