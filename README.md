@@ -139,7 +139,7 @@ that measured it. Timing figures are for ASAP7 at 2353 ps (425 MHz).
 | Issue behind a conversion                     | stalls counted  | 15 adds complete behind it, then 28 (CVDB) or 32 (CVBD) stall cycles until its result, 0.59 and 0.56 per cycle over 41 adds | test |
 | Conversion table width against the worst cases | 8 bits of margin | W = 256, smallest margin 13.52 bits (binary128 to decimal128), every pair holds | xcv-search |
 | Square root selection thresholds               | hold in every step | every bound holds, smallest margin 0.09 of the digit weight (second step) | dsqrt-bounds |
-| Top-level, unit and model tests               | all pass        | 877 passed, 0 failed, no known failure listed (the model tests, the unit benches and the top-level modules, the fault modules included) | test |
+| Top-level, unit and model tests               | all pass        | 901 passed, 0 failed, 2 known failures (the two divider bench cases of a root register flip below the digit place, known issues); the model tests, the unit benches and the top-level modules, the fault modules included | test |
 | False alarms of the checks                    | none            | no `CHK` or `PAR` report and no check output high in any fault-free test: every bound checker asserts its unit's check outputs low, and the scoreboard reports an unpredicted `CHK` or `PAR` trap | test |
 | Checks that fire on an injected fault         | each check in each radix and format it serves | every check fails at least once in the top-level fault modules (`test_top_err_*` and `test_top_iss_errors`, 6 modules, 52 tests, the divider checks' capture-cycle and residue-alias cases included) and every covered flop group in the unit benches, both deferred cases included | test |
 | Silent corruption from a flip in covered state | none           | seed 1: 0 of 2,000 flips (544 detected, 1,456 masked); seed 2 (`FAULT_SEED=2`): 1 of 2,000, `u_div.u_bdiv.bdiv_qm[59]` during a binary128 square root (574 detected, 1,425 masked). Missed (known issues) | faults |
@@ -151,13 +151,13 @@ that measured it. Timing figures are for ASAP7 at 2353 ps (425 MHz).
 | Routed netlists equal to the RTL              | every run       | 34 of 34 runs proved, the four whole-unit runs included | pnr-equiv |
 | Synthesized top, one mixed top-level test     | passes          | release 1.2 RTL: passes (`test_random_mixed`, 165 operations, 0 mismatches). Not run again on this tree | gls |
 | Synthesized top from X, control outputs after reset | all known | release 1.2 RTL: all known in each of the 64 cycles after reset (`test_top_xstart` on the netlist). Not run again on this tree | gls |
-| Line and branch coverage, top-level tests     | 90 %            | 99.7 % lines (4,170 of 4,183), 99.8 % branches (1,679 of 1,682), fault modules included | coverage |
+| Line and branch coverage, top-level tests     | 90 %            | 99.7 % lines (4,207 of 4,220), 99.8 % branches (1,717 of 1,720), fault modules included | coverage |
 | Cover points of the test plan                 | every point hit | 1,544 of 1,544 bins hit, none excluded | coverage |
-| Toggle coverage, top-level tests              | no target       | release 1.2 RTL: 96.2 % of toggle points (544,103 of 565,398). Not run again on this tree | coverage-toggle |
+| Toggle coverage, top-level tests              | no target       | not measured on this tree: the build with every net public did not finish its runs on 2 shared cores (known issues). Release 1.2 RTL: 96.2 % of toggle points (544,103 of 565,398) | coverage-toggle |
 | Mutants caught of 56 (30, 8 in the radix conversions, 8 in decimal FMA and square root, 10 in error detection) | every row, at most 2 waived | 54 of 56 killed, M32 and M58 waived with their reasons (`dv/mutants/waivers.txt`) | mutants |
 | Proofs of the issue unit                      | every property proved | 12 of 12 runs pass: 8 k-induction proofs and 4 cover runs, with the error rules (an entry with an error writes nothing, nothing commits in the cycle of a deferred error, an early commit waits for the E1 parity result) | formal |
-| CI run (`.ci/run`), 8 cores                   | 30 min          | 17 min 3 s wall, 127.5 min user plus system time, on a machine shared with other jobs | all six |
-| CI run (`.ci/run`), 2 cores (taskset)         | 90 min, 150 min CPU | not timed on this tree; the 127.5 min of CPU time of the 8-core run is under the limit (release 1.2: 26 min 1 s wall, 51.4 min) | all six |
+| CI run (`.ci/run`), 8 cores                   | 30 min          | 17 min 32 s wall, 116.2 min user plus system time, all six targets pass | all six |
+| CI run (`.ci/run`), 2 cores (taskset)         | 90 min, 150 min CPU | 60 min 31 s wall, 117.9 min user plus system time, all six targets pass, while other jobs ran on the other six cores (release 1.2: 26 min 1 s, 51.4 min) | all six |
 
 The latency and throughput lines are printed by `test_top_perf` and by the
 latency monitor of every top-level test as `LATENCY`, `INTERVAL` and
@@ -631,11 +631,16 @@ Verification:
 
 CI:
 
-- `.ci/run` was timed from a clean clone with an empty `HOME`, limited to 2
-  cores by `taskset` while other jobs ran on the other six, on a tree that
-  differs from this one in the documents and in the two known-failing
-  divider bench cases, which run in about 2 s. It took 60 min 31 s of wall
-  time and 117.9 min of user plus system time, and all six targets passed.
+- `.ci/run` was timed from a clean clone with an empty `HOME` on all 8
+  cores, on a tree that differs from this one only in the documents. It
+  took 17 min 32 s of wall time and 116.2 min of user plus system time, and
+  all six targets passed.
+- On 2 cores it was timed, limited by `taskset` while other jobs ran on the
+  other six, on a tree that differs from this one in the documents, in the
+  two known-failing divider bench cases, which run in about 2 s, and in the
+  synthesis attributes that keep some check flops apart, which no
+  simulation reads. It took 60 min 31 s of wall time and 117.9 min of user
+  plus system time, and all six targets passed.
   The same run on the tree before the divider check changes took 60 min
   46 s and 118.9 min. CPU time grew from the 51.4 min of release 1.2 with
   the fault modules and their second Verilator build of the top (about
