@@ -10,10 +10,15 @@ uses the encodings in `sw/rdq_regs.h`.
 This tree is release 1.2 with one feature added: residue checks on the
 arithmetic datapaths and parity on the register values, which detect
 hardware faults and trap with two new causes. It is not called release 1.3,
-because some figures of release 1.2 were not measured again on it and the
-fault campaign misses its target (known issues). The figures below name the tree they were
-measured on where it is not this one. No data corruption or hang of a
-fault-free run is known.
+because two targets are missed (known issues): a flip into a covered flop of
+the binary divider's root registers can leave a wrong root with no trap
+(found by the fault campaign with its second seed), and the full design
+misses 425 MHz in synthesis, although every unit meets it in its own layout.
+Toggle coverage was not measured on this tree. The seed sweep, the fault
+campaign and the 2-core CI run were measured on trees that differ from this
+one only as the known issues state (synthesis attributes, an equivalent
+rewrite of one register load, two known-failing bench cases). No data
+corruption or hang of a fault-free run is known.
 
 ## Block diagram
 
@@ -305,21 +310,26 @@ Timing and layout:
   margin at BC, though positive: `rdq_iss_ctl` (9.6 ps), the whole-`rdq_iss`
   check (9.6 ps), `rdq_add` (9.9 ps), `rdq_bmul_fma` (9.9 ps) and the
   whole-`rdq_dmul` check (9.8 ps).
-- Before buffer repair the full design misses the clock by 165.6 ps
-  (`make synth` on the RTL with decimal FMA and square root, 228,934 cells,
-  total -19,059.4 ps over 279 endpoints), from `u_bmul.bmul_take_e2` to
-  `u_bmul.bmul_sum_e4[143]`, 40 levels, in the unchanged binary multiplier.
-  149 of the failing endpoints are in the decimal divider's remainder, new
-  with the square root, the worst -151.6 ps from
-  `u_div.u_ddiv.ddiv_quo_it[132]` to `u_div.u_ddiv.ddiv_rem_dig_it[6]`
-  (46 levels), and the others in `rdq_bmul`. After repair the design meets
-  the clock by the layout estimate (99.3 ps). Synthesis trades spare time
-  for area, so the figure before repair moves by up to about 200 ps between
-  runs of nearly identical RTL. Earlier trees gave -125.3 ps (radix
-  conversions, from `u_div.u_ddiv.ddiv_rem_car_it[33]`), -90.0 ps and
-  -128.6 ps, and the release RTL -194.2 ps. These full-design figures come
-  from the tree before the divider residue checks. The layout of `rdq_div`
-  with those checks meets setup with 91.9 ps to spare at WC (`make pnr`).
+- The full design misses 425 MHz in synthesis (`make synth`), which release
+  1.2 met by the layout estimate (99.3 ps). On this tree the layout
+  estimate misses by 217.4 ps, on the new registered select of the decimal
+  divider's operand trees (`u_div.u_ddiv.u_res.res_read_held` to
+  `res_held_bad_t2`), and the tool's timing of the whole netlist misses by
+  372 ps, with 277,058 cells. Before buffer repair the worst path misses by
+  466.3 ps (`u_bmul.u_cvt.cvt_bcd[12]` to the converter check
+  `u_cres.cres_result_s2[0]`, 52 levels). The same RTL before the `dont_touch`
+  attributes gave -117.0 ps by the estimate and -204 ps for the whole, and
+  the tree before the divider check changes -21.2 ps and -164 ps (the worst
+  whole path from `u_dmul.dmul_run` into the decimal multiplier check,
+  behind a select with a fanout of 52). @SYNTH_HIGH@ Every unit still meets
+  setup and hold in its own layout (`make pnr`), so the misses come from
+  the flat synthesis of the whole, where the tool trades spare time for
+  area and the figure moves by 100 ps or more between runs of nearly equal
+  RTL. `make synth` now fails on a miss of the tool's timing of the whole
+  as well as on one of the estimate; release 1.2 was judged by the estimate
+  alone. About 21 % of the gates come from the residue sums, by the tool's
+  count. The synchronized reset drives 5,740 asynchronous resets unbuffered
+  before layout, and 1,222 register bits became constants.
 - The parts of `rdq_bmul` on the last iteration's path meet setup at WC
   with the least margin: `rdq_bmul_arr` (30.4 ps), `rdq_bmul_fma` (69.4 ps)
   and `rdq_bmul_xcv` (52.8 ps), with the residue checks and the budgets
@@ -524,6 +534,29 @@ Verification:
   divider checks guard, where the next divide's E2 falls in the E4 of the
   one before, because the second divide issues one class latency after the
   first.
+- Toggle coverage (`make coverage-toggle`) was not measured on this tree.
+  With every net public, Verilator first stopped on the flat residue trees
+  of `rdq_res.v` and `rdq_add_res.v`, which `dv/coverage.vlt` now waives
+  as it does the other trees. Its two builds of about 207 MB of C++ each
+  then did not finish in 25 minutes on 2 shared cores, and with builds at
+  `-O0` (19 minutes) the runs were too slow (`test_top_dfma` reached test 7
+  of 17 in 32 minutes), so the run was stopped. The fault modules alone
+  reached 552,306 of the 599,472 toggle points, a partial figure that
+  cannot be compared with the 96.2 % of release 1.2.
+- The fault campaign flips the flops of the RTL. A synthesis of the whole
+  design before the attributes of the next item left 1,497 of the 38,475
+  RTL flop bits out of the netlist (constants, flops merged with an equal
+  twin, flops that nothing reads), 595 of them in the covered class, so
+  some covered flips land in state that the silicon does not have.
+- Synthesis merged check flops with the equal flops of their datapaths:
+  the carry node copies of the binary FMA fold (which removed that carry
+  node compare from the netlist), the decimal divider check's own copy of
+  the remainder sign and its digit flops, and control flops of the decimal
+  multiplier and radix converter checks. These are now kept apart by
+  `dont_touch` attributes, and the unit layouts and the full synthesis of
+  this tree hold them. The list of removed flops was read for check flops
+  on the synthesis before the change, and no fault was injected at gate
+  level.
 - The coverage of `rdq_res.v` is 16 of 24 lines: the eight lines not
   counted are the body of its tree-size function, which runs only at
   elaboration.
