@@ -151,11 +151,11 @@ that measured it. Timing figures are for ASAP7 at 2353 ps (425 MHz).
 | Silent corruption from a flip in uncovered state | reported, no target | 10 of 500 flips (2.0 %) with seed 1 and with seed 2 | faults |
 | Residue generator equal to the value modulo m | every width used | proved for every width the RTL instantiates, modulo 9, 15 and 3, signed and unsigned, and the residue product for all 256 input pairs (18 runs) | formal |
 | Seed sweep, 20 seeds                          | no mismatch, spread 0 | 520 tests, 1,743,566 operations, 0 mismatches, no check report, spread 0 for every class | sweep |
-| Clock, full design synthesized                | 425 MHz         | release 1.2 RTL: met by the layout estimate (99.3 ps), 228,934 cells; -165.6 ps before buffer repair. Not run again on this tree | synth |
+| Clock, full design synthesized                | 425 MHz         | missed: layout estimate -217.4 ps and the whole netlist -372 ps, 277,058 cells; best at high effort: estimate +2.9 ps, whole netlist -207 ps (known issues). Release 1.2: met by the estimate (99.3 ps) | synth |
 | Clock, placed and routed per unit             | 425 MHz, WC and BC, setup and hold | 34 of 34 runs pass (`rdq_iss` as 11 parts, `rdq_bmul` as 4, `rdq_dmul` as 6, `rdq_div` as 3, four whole-unit checks and 6 units); every net routed, 0 router violations, no negative setup or hold slack at WC or BC | pnr |
 | Routed netlists equal to the RTL              | every run       | 34 of 34 runs proved, the four whole-unit runs included | pnr-equiv |
-| Synthesized top, one mixed top-level test     | passes          | release 1.2 RTL: passes (`test_random_mixed`, 165 operations, 0 mismatches). Not run again on this tree | gls |
-| Synthesized top from X, control outputs after reset | all known | release 1.2 RTL: all known in each of the 64 cycles after reset (`test_top_xstart` on the netlist). Not run again on this tree | gls |
+| Synthesized top, one mixed top-level test     | passes          | passes (`test_random_mixed`, 165 operations, 0 mismatches, no check report) | gls |
+| Synthesized top from X, control outputs after reset | all known | all known in each of the 64 cycles after reset (`test_top_xstart` on the netlist) | gls |
 | Line and branch coverage, top-level tests     | 90 %            | 99.7 % lines (4,207 of 4,220), 99.8 % branches (1,717 of 1,720), fault modules included | coverage |
 | Cover points of the test plan                 | every point hit | 1,544 of 1,544 bins hit, none excluded | coverage |
 | Toggle coverage, top-level tests              | no target       | not measured on this tree: the build with every net public did not finish its runs on 2 shared cores (known issues). Release 1.2 RTL: 96.2 % of toggle points (544,103 of 565,398) | coverage-toggle |
@@ -280,22 +280,22 @@ runs, the four whole-unit runs included).
 | rdq_rnd | 10,538 | 11,803 | 1,358.3 | 1,358.3 | 295.6 | 10.9 | 373.7 | 12.3 | 0 | 0 | pass | 378 |
 | rdq_pak | 703 | 1,017 | 94.7 | 94.7 | 189.6 | 81.3 | 1,028.5 | 45.8 | 0 | 0 | pass | 113 |
 | rdq_bmul_arr | 3,917 | 4,686 | 622.1 | 653.6 | 30.4 | 88.0 | 470.6 | 49.0 | 0 | 0 | pass | 74 |
-| rdq_bmul_fma | 18,453 | 19,677 | 2,393.1 | 2,112.0 | 69.4 | 32.1 | 105.2 | 9.9 | 0 | 0 | pass | 196 |
+| rdq_bmul_fma | 18,374 | 19,652 | 2,392.0 | 2,112.0 | 64.3 | 31.1 | 103.0 | 10.7 | 0 | 0 | pass | 254 |
 | rdq_bmul_cvt | 6,727 | 7,184 | 790.0 | 592.4 | 61.6 | 21.9 | 138.6 | 15.0 | 0 | 0 | pass | 121 |
-| rdq_bmul_xcv | 32,871 | 34,826 | 4,226.4 | 3,578.3 | 52.8 | 29.7 | 99.2 | 14.3 | 0 | 0 | pass | 379 |
+| rdq_bmul_xcv | 32,846 | 34,853 | 4,239.1 | 3,578.3 | 52.7 | 33.6 | 108.4 | 13.6 | 0 | 0 | pass | 290 |
 | rdq_dmul_fma | 10,087 | 11,953 | 1,574.9 | new | 267.2 | 31.0 | 343.1 | 10.2 | 0 | 0 | pass | 120 |
 | rdq_dmul_mult | 1,330 | 2,003 | 161.5 | new | 681.2 | 68.1 | 991.0 | 39.0 | 0 | 0 | pass | 58 |
 | rdq_dmul_sums | 3,505 | 4,796 | 482.5 | new | 698.3 | 90.0 | 1,359.3 | 47.9 | 0 | 0 | pass | 75 |
 | rdq_dmul_win | 2,774 | 3,325 | 327.9 | new | 404.5 | 137.9 | 1,103.7 | 71.6 | 0 | 0 | pass | 92 |
 | rdq_dmul_fold | 13,173 | 15,057 | 1,858.2 | new | 154.4 | 13.7 | 263.1 | 13.8 | 0 | 0 | pass | 143 |
-| rdq_dmul_res | 6,369 | 9,442 | 946.3 | new | 76.3 | 35.1 | 176.1 | 19.9 | 0 | 0 | pass | 117 |
+| rdq_dmul_res | 6,320 | 9,414 | 943.5 | new | 79.8 | 31.2 | 171.4 | 19.0 | 0 | 0 | pass | 138 |
 | rdq_div_ec | 183 | 291 | 29.5 | new | 515.0 | 13.6 | 1,345.2 | 15.0 | 0 | 0 | pass | 56 |
-| rdq_ddiv | 32,111 | 34,061 | 4,024.7 | new | 62.8 | 35.1 | 174.1 | 14.9 | 0 | 0 | pass | 350 |
+| rdq_ddiv | 32,203 | 34,003 | 4,025.6 | new | 86.3 | 39.6 | 175.4 | 15.2 | 0 | 0 | pass | 345 |
 | rdq_bdiv | 7,734 | 8,393 | 1,020.2 | new | 97.7 | 32.4 | 177.0 | 16.5 | 0 | 0 | pass | 101 |
 | rdq_iss, whole | 45,373 | 51,366 | 7,260.5 | 6,611.3 | 92.5 | 40.0 | 211.6 | 9.6 | 0 | 0 | pass | 438 |
-| rdq_bmul, whole | 69,069 | 72,764 | 8,841.8 | 7,372.7 | 111.2 | 37.4 | 204.3 | 10.9 | 0 | 0 | pass | 529 |
-| rdq_dmul, whole | 44,209 | 48,659 | 6,278.3 | 5,193.3 | 135.7 | 37.1 | 219.6 | 9.8 | 0 | 0 | pass | 370 |
-| rdq_div, whole | 40,057 | 42,868 | 5,125.6 | 3,815.4 | 72.3 | 38.8 | 220.7 | 14.4 | 0 | 0 | pass | 411 |
+| rdq_bmul, whole | 69,593 | 73,172 | 8,893.4 | 7,372.7 | 129.3 | 44.8 | 216.7 | 13.5 | 0 | 0 | pass | 328 |
+| rdq_dmul, whole | 44,440 | 48,674 | 6,282.5 | 5,193.3 | 125.8 | 37.8 | 215.5 | 10.4 | 0 | 0 | pass | 267 |
+| rdq_div, whole | 39,972 | 42,889 | 5,127.4 | 3,815.4 | 69.0 | 38.6 | 218.7 | 13.5 | 0 | 0 | pass | 265 |
 
 ## Known issues
 
@@ -306,10 +306,9 @@ Timing and layout:
   stage constraint files keep the modes. The constraint files that the flow
   writes at each stage come from the WC mode alone, so timing a final
   layout with one of them in a single mode shows the WC port clock latency
-  at BC as well. Five runs end with hold slack below the 10 ps repair
+  at BC as well. Three runs end with hold slack below the 10 ps repair
   margin at BC, though positive: `rdq_iss_ctl` (9.6 ps), the whole-`rdq_iss`
-  check (9.6 ps), `rdq_add` (9.9 ps), `rdq_bmul_fma` (9.9 ps) and the
-  whole-`rdq_dmul` check (9.8 ps).
+  check (9.6 ps) and `rdq_add` (9.9 ps).
 - The full design misses 425 MHz in synthesis (`make synth`), which release
   1.2 met by the layout estimate (99.3 ps). On this tree the layout
   estimate misses by 217.4 ps, on the new registered select of the decimal
@@ -321,7 +320,9 @@ Timing and layout:
   attributes gave -117.0 ps by the estimate and -204 ps for the whole, and
   the tree before the divider check changes -21.2 ps and -164 ps (the worst
   whole path from `u_dmul.dmul_run` into the decimal multiplier check,
-  behind a select with a fanout of 52). @SYNTH_HIGH@ Every unit still meets
+  behind a select with a fanout of 52). A run at high effort (`SYNTH_EFFORT=high`, 268,446
+  cells) met the estimate by 2.9 ps, and the whole netlist still missed by
+  207 ps, the best figure of this tree. Every unit still meets
   setup and hold in its own layout (`make pnr`), so the misses come from
   the flat synthesis of the whole, where the tool trades spare time for
   area and the figure moves by 100 ps or more between runs of nearly equal
@@ -331,14 +332,14 @@ Timing and layout:
   count. The synchronized reset drives 5,740 asynchronous resets unbuffered
   before layout, and 1,222 register bits became constants.
 - The parts of `rdq_bmul` on the last iteration's path meet setup at WC
-  with the least margin: `rdq_bmul_arr` (30.4 ps), `rdq_bmul_fma` (69.4 ps)
-  and `rdq_bmul_xcv` (52.8 ps), with the residue checks and the budgets
+  with the least margin: `rdq_bmul_arr` (30.4 ps), `rdq_bmul_fma` (64.3 ps)
+  and `rdq_bmul_xcv` (52.7 ps), with the residue checks and the budgets
   measured again for them. This path runs from `bmul_take_e2` through the
   Booth select, the array and the resolve adder of `rdq_bmul` into the
   product flops of the FMA and of the radix conversions. Before the residue
   checks the three parts met setup by 18.3, 23.4 and 26.3 ps, and on the
   first tree with the radix conversions they missed by 12.3, 6.6 and 4.7 ps.
-  The run of the whole `rdq_bmul` meets setup with 111.2 ps to spare. The
+  The run of the whole `rdq_bmul` meets setup with 129.3 ps to spare. The
   part budgets take the latest arrival and the earliest required time of
   each port from the unit's synthesis before buffer repair, and add 50 ps of
   wire at both ends of a part, so a path through two parts is charged that
@@ -346,9 +347,8 @@ Timing and layout:
 - The adder's check takes most of the adder's spare time: `rdq_add` meets
   setup at WC with 70.9 ps (423.7 ps before), on the check's own E5
   prediction tree, and its E4 pair residues sit behind the injection logic.
-  The divider checks leave the decimal divider 62.8 ps and the whole
-  `rdq_div` 72.3 ps (137.6 ps before the checks), on the tree select of the
-  multiple compares, and `rdq_iss_cb` meets setup with 29.2 ps once the
+  The divider checks leave the decimal divider 86.3 ps and the whole
+  `rdq_div` 69.0 ps (137.6 ps before the checks), and `rdq_iss_cb` meets setup with 29.2 ps once the
   host words check of the completion buffer was registered (its first
   layout missed by 59.6 ps on that check in front of the trap decision).
 - The ports added with the error detection are budgeted in pairs, so that
@@ -508,10 +508,10 @@ Error detection:
 - The sign bit of `NEG`, `ABS` and `CPSGN` on the pass line takes a parity
   formed from data in E1 and is not covered from there to E8.
 - Area grows with the checks (`make pnr`): `rdq_add` from 1,197.0 to 2,009.1
-  um2, `rdq_div` from 3,815.4 to 5,125.6 um2 (past 40,000 cells, so it is
+  um2, `rdq_div` from 3,815.4 to 5,127.4 um2 (past 40,000 cells, so it is
   now placed and routed as three parts beside the whole unit), `rdq_dmul`
-  from 5,193.3 to 6,278.3 um2 (placed and routed as six parts for the same
-  reason), the whole `rdq_bmul` from 7,372.7 to 8,841.8 um2, `rdq_iss` from
+  from 5,193.3 to 6,282.5 um2 (placed and routed as six parts for the same
+  reason), the whole `rdq_bmul` from 7,372.7 to 8,893.4 um2, `rdq_iss` from
   6,611.3 to 7,260.5 um2 and `rdq_rf` from 5,071.7 to 5,578.1 um2.
 
 Verification:
