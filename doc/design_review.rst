@@ -493,6 +493,9 @@ way before the work began. Its findings are listed below as rows C1 to C5.
      - data corruption
      - The registered nodes of every split carry tree are duplicated and
        compared in the next stage, and the result joins that adder's check.
+       Each copy carries a ``dont_touch`` attribute, because synthesis
+       merges a copy with the equal flop it checks (it had removed the
+       compare of the binary FMA fold).
      - unit tests ``test_add`` (``test_residue_carry_node``), ``test_dmul``
        (``test_residue_inject_fold``) and ``test_bmul_res``
        (``test_res_inject_fold``)
