@@ -450,7 +450,7 @@ Error detection:
   FAULT_SEED=2`) found one: `u_div.u_bdiv.bdiv_qm[59]`, flipped in cycle 27
   of its stream while the binary divider ran a binary128 `SQRT`, left the
   root wrong in its low 32 bits with good parity and no trap. It repeats
-  alone (`make faults-replay`) and on the tree before this session's
+  alone (`make faults-replay`) and on the tree before the
   divider check changes. A binary root step forms its 2S term
   from the root register `bdiv_q` after a positive digit and from `bdiv_qm`
   after a negative one, and no check reads these registers during the
