@@ -11,13 +11,14 @@ set_clock_uncertainty 60 [get_clocks core_clk]
 # Port budgets
 # Inputs come from the E7 flops and the issue control flops. 150 ps is the
 # slow-corner clock-to-output time of DFFHQNx1 driving about 12 fF.
-# Outputs pass the E8 result select, the operand forwarding mux and the
-# issue enable in rdq_iss before the E1 operand and completion buffer
-# flops. That logic is about 390 ps with setup at the slow corner, so
-# 400 ps is kept for it.
+# Outputs pass the E8 result select, the word parity and the operand
+# forwarding of rdq_iss before its E1 operand and completion buffer flops.
+# 650 ps of that logic with setup and 50 ps of wire are kept for it, as in
+# rdq_unit.sdc, so that the outputs reach rdq_iss by the 1650 ps that its
+# input budget assumes.
 set input_max  150
 set input_min  0
-set output_max 400
+set output_max 700
 set output_min 0
 
 set_input_delay  -max $input_max  -clock core_clk [all_inputs]

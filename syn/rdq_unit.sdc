@@ -210,8 +210,8 @@ set port_budgets {
 
     rdq_pak in  {flop}       {rnd_* iss_*}
         "E7 output flops of the rounder and the control line"
-    rdq_pak out {logic 300}  {pak_*}
-        "result select and operand forwarding of IS"
+    rdq_pak out {logic 650}  {pak_*}
+        "arrival of 1600 ps assumed by the issue unit"
 
     rdq_bmul in {flop}       {rst_n iss_valid_e1 iss_opcode_e1 iss_format_e1 iss_opcode_e2 iss_format_e2 iss_rm_e2 iss_host_e2 unp*}
         "control line flops and E2 unpack flops"
