@@ -77,13 +77,14 @@ proc budget_delays {direction kind} {
 # delays of the unit on the other side, read from its synthesis, rounded
 # up to 50 ps.
 #
-# The ports of the error checks are budgeted as pairs instead. The latest
-# arrival that the driver's output row allows must be no later than the
-# arrival that the taker's input row assumes, so that the two layouts
-# together fit one cycle. The driver's output figure plus the taker's input
-# figure must therefore reach 2243 ps, the period less the setup
-# uncertainty and one wire, where a flop input row counts as 100 ps. The
-# rows of the issue unit were kept and the other side was raised.
+# The ports of the error checks and the E8 pack result into the issue unit
+# are budgeted as pairs instead. The latest arrival that the driver's
+# output row allows must be no later than the arrival that the taker's
+# input row assumes, so that the two layouts together fit one cycle. The
+# driver's output figure plus the taker's input figure must therefore
+# reach 2243 ps, the period less the setup uncertainty and one wire, where
+# a flop input row counts as 100 ps. The rows of the issue unit were kept
+# and the other side was raised.
 #
 # Three pairs keep their earlier rows, because the raised output rows could
 # not be met. rf_st_error leaves the register file about 585 ps after the
