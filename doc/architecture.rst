@@ -134,8 +134,8 @@ sources            no pending producer, or its result is in its entry or is
 completion buffer  an entry is free
 unit               the multiplier or divide engine it needs is free, and
                    only one divide or square root runs at a time
-pipeline slot      no multiplier result is reserved to enter E4 four cycles
-                   later
+pipeline slot      no engine result is reserved to enter E4 four cycles
+                   later, for every operation but a load
 memory             a load queue entry is free for a load, a store queue
                    entry for a store
 serialization      no ``WRCR`` in flight, and a ``WRCR`` waits for an empty
@@ -185,10 +185,10 @@ one of which a radix conversion takes), one for ``rdq_dmul`` and one for the
 divide engine. Each holds the opcode, format,
 rounding attribute and completion buffer index and counts down to its E4
 cycle, where ``rdq_iss`` puts them on the control line. A trap clears a
-record's live bit but lets it count on, so its slot and its engine stay taken
-until the cancelled result would have arrived. A bound assertion checks that
-E4 never holds two operations and that each engine result arrives in its
-reserved cycle.
+record's live bit but lets it count on, so the cancelled operation keeps its
+slot, and its engine as long as it would have held it. A bound assertion
+checks that E4 never holds two operations and that each engine result arrives
+in its reserved cycle.
 
 The divide engine used to have a tail and a completion buffer port of its
 own. Sending the quotient through E4 to E8 instead removes a second rounder

@@ -240,12 +240,13 @@ conversions between the decimal and binary formats, before that work began.
        not visible at the ports, so the exact offer of a pipeline, illegal or
        trap report cannot be predicted by a testbench.
      - unmeasurable
-     - None. The commit cycle stays internal. The retire timing rule is
-       exact only for store and early-committed divide reports, whose
-       completion events are visible (the L1 accept and ``obs_dwb_fire``).
+     - Section 4 of the interface specification gives the commit cycle of
+       every operation that does not commit early, from its entry write, its
+       place at the head and the number of waiting reports. The cycle of an
+       early commit is not given (known issues of the README).
      - ``test_top_retire`` and its port probe check order, stability and
-       the offer after those completion events, not the exact offer cycle of
-       other reports
+       the offer after the L1 accept and ``obs_dwb_fire``, not the exact
+       offer cycle of other reports
    * - R11
      - A trap report had no completion cycle, because a trapping operation
        does not commit, so the timing rule and the acknowledge rule had no

@@ -257,6 +257,14 @@ accepts the store's request (section 7.3). The report of a divide or square
 root that committed early is complete in the cycle in which its result leaves
 the divide engine, the cycle of its ``obs_dwb_fire`` (section 13.3).
 
+An operation that does not commit early commits, or takes its trap, in the
+first cycle after its completion buffer entry is written in which it is at
+the head and fewer than 64 reports wait, one operation a cycle with early
+commits included. A report counts as waiting until the end of the cycle of
+its transfer, and an ``RDCR`` also waits as section 8 states. An illegal
+operation's entry counts as written when it leaves IS, and a load's in the
+cycle after its response arrives.
+
 Let report *k* be complete in cycle *c*\ :sub:`k`, and let the report before
 it be transferred in cycle *t*\ :sub:`k-1`. Report *k* is offered from cycle
 max(*c*\ :sub:`k` + 2, *t*\ :sub:`k-1` + 1) until the cycle of its transfer.
@@ -337,7 +345,10 @@ and during reset.
 
 The host acknowledges after it has received the trap report. An acknowledge
 that arrives earlier is honoured as well, and the reports of operations issued
-after it still follow the trap report.
+after it still follow the trap report. The operations transferred after the
+trapping one up to the cycle in which the trap is taken are discarded. A host
+that acknowledges before it has received the trap report cannot see that
+cycle, so it tells them apart by unique tags.
 
 6  Reset
 ========
@@ -1002,8 +1013,9 @@ D64        -800 to +800
 D128       -12356 to +12356
 =========  =====================
 
-``SCALEB`` of an infinity returns it unchanged, and a zero takes the exponent
-Q(s0) + h clamped to the format's exponent range without a flag.
+``SCALEB`` of an infinity returns the canonical infinity of its sign, and a
+zero takes the exponent Q(s0) + h clamped to the format's exponent range
+without a flag.
 
 ``LOGB`` returns floor(log10 \|s0\|) as a decimal integer with exponent 0 in
 the source format. ``LOGB`` of zero returns negative infinity and raises
@@ -1362,7 +1374,9 @@ which that result is forwarded. A divide, square root, decimal multiply,
 decimal FMA or conversion between the radixes cancelled by a trap keeps its
 unit and its pipeline slot until its result would have been forwarded or would
 have reached the pipeline. It writes nothing, and ``obs_dwb_fire`` stays low
-for it.
+for it. A cancelled BMUL, FMA or DCVT operation keeps its pipeline slot as
+well, and the next operation of the five binary multiplier classes still
+waits for its interval.
 
 A load has no fixed latency. Its result can be forwarded in the cycle after
 its response arrives, so a dependent can be in IS in that cycle.
@@ -1377,7 +1391,8 @@ The operation in IS waits, with its sources available, in each of these cases:
 * a multiplier or divide result is due to enter the pipeline in the cycle
   this operation would need there (an operation of class *C* issued in
   cycle *t* takes the pipeline's fourth stage in cycle *t* + latency(*C*) - 4,
-  every class included), or two such results would meet there,
+  for every class but LOAD, and a load takes no slot), or two such results
+  would meet there,
 * it is a load and 8 loads are in the load queue, or a store and 8 stores are
   in the store queue,
 * it is ``WRCR`` and the completion buffer is not empty or the divide engine

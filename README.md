@@ -406,9 +406,9 @@ Design:
   `rdq_aln_chk` and `rdq_rnd_chk` check these ranges in every top-level
   test. The sign operations pass around the datapath and reach E6 with a
   round position of 64 or more, so they are left out of the check.
-- After a trap, a cancelled divide, decimal multiply or radix conversion
-  keeps its unit and its pipeline slot until its result would have arrived,
-  as the specification states. Only throughput after a trap is affected.
+- After a trap, a cancelled engine operation keeps its pipeline slot, and
+  its unit as long as it would have held it, as the specification states.
+  Only throughput after a trap is affected.
 - The exact-run test of the radix conversions is sound only as far as the
   worst-case search (`make xcv-search`) is right. The datapath takes a
   result as exact when the tested bits are all zeros or all ones down to
@@ -564,8 +564,12 @@ Verification:
   depend on the flop names of `doc/architecture.rst` section 10, and under
   Verilator the forced nets are marked forceable in `dv/coverage_fault.vlt`.
 - The exact offer cycle of a report is checked only for stores and
-  early-committed divides, because the commit cycle of other operations is
-  not visible at the ports (review row R10).
+  early-committed divides. The testbench does not model the commit rule of
+  `doc/interface.rst` section 4, which sets the offer cycle of every other
+  report (review row R10). The specification does not give the cycle in
+  which a divide or square root commits early, which takes one of the
+  commit cycles, so the commit cycles of the operations behind such a
+  divide are not fixed by it.
 - A full report queue behind a divide that is still running cannot be
   reached, because at most about 57 reports commit during a divide.
 - The engine proofs check that no placeholder waits without a completer in
