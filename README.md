@@ -570,8 +570,6 @@ Verification:
   which a divide or square root commits early, which takes one of the
   commit cycles, so the commit cycles of the operations behind such a
   divide are not fixed by it.
-- A full report queue behind a divide that is still running cannot be
-  reached, because at most about 57 reports commit during a divide.
 - The engine proofs check that no placeholder waits without a completer in
   simulation only. That a store placeholder completes once the L1 accepts
   the store is not proved. The progress bound, the issue queue model and the
