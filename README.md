@@ -370,12 +370,15 @@ Timing and layout:
   `rf_raddr*`, the port 0 and port 1 write data, the load and store request
   ports, `ldq_wb_*`, `iss_flush` into the multipliers and
   `iss_div_cancel`).
-- The part budgets of `rdq_iss` are those of the release 1.2 measure with
-  the rows added for the error detection. Measured again on this tree,
-  `make pnr-budgets UNIT=rdq_iss` changes 249 of 385 rows, gives output
-  rows past one cycle (`ctl_div_e8`, `ctl_valid_all`, `div_early`) and does
-  not reproduce row for row between two runs, so the committed rows were
-  kept. The run of the whole `rdq_iss` meets setup and hold at both
+- The part budgets of `rdq_iss` are the output of `make pnr-budgets
+  UNIT=rdq_iss` on commit 4e20b25, the tree with the error detection before
+  the host words check of the completion buffer was registered. Measured
+  again on this tree, the same target changes the figures of 226 of the 385
+  rows and gives three output rows past one cycle (`ctl_div_e8` 2400 ps,
+  `ctl_valid_all` and `div_early` 2410 ps), so the committed rows were kept.
+  Two runs of the measure on this tree gave the same rows. The layouts of
+  the parts and of the whole `rdq_iss` were made with the committed rows,
+  and the run of the whole `rdq_iss` meets setup and hold at both
   corners.
 - Hold uncertainty in `syn/rdq_unit.sdc` is 20 ps against 60 ps for setup.
 - The radix conversion block `rdq_bmul_xcv` is placed and routed as one
