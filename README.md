@@ -161,7 +161,7 @@ that measured it. Timing figures are for ASAP7 at 2353 ps (425 MHz).
 | Toggle coverage, top-level tests              | no target       | not measured on this tree: the build with every net public did not finish its runs on 2 shared cores (known issues). Release 1.2 RTL: 96.2 % of toggle points (544,103 of 565,398) | coverage-toggle |
 | Mutants caught of 56 (30, 8 in the radix conversions, 8 in decimal FMA and square root, 10 in error detection) | every row, at most 2 waived | 54 of 56 killed, M32 and M58 waived with their reasons (`dv/mutants/waivers.txt`) | mutants |
 | Proofs of the issue unit                      | every property proved | 12 of 12 runs pass: 8 k-induction proofs and 4 cover runs, with the error rules (an entry with an error writes nothing, nothing commits in the cycle of a deferred error, an early commit waits for the E1 parity result) | formal |
-| CI run (`.ci/run`), 8 cores                   | 30 min          | 17 min 32 s wall, 116.2 min user plus system time, all six targets pass | all six |
+| CI run (`.ci/run`), 8 cores                   | 30 min          | 8 min 47 s wall, 57.5 min user plus system time, all six targets pass | all six |
 | CI run (`.ci/run`), 2 cores (taskset)         | 90 min, 150 min CPU | 60 min 31 s wall, 117.9 min user plus system time, all six targets pass, while other jobs ran on the other six cores (release 1.2: 26 min 1 s, 51.4 min) | all six |
 
 The latency and throughput lines are printed by `test_top_perf` and by the
@@ -670,14 +670,17 @@ Verification:
 CI:
 
 - `.ci/run` was timed from a clean clone with an empty `HOME` on all 8
-  cores, on a tree that differs from this one only in the documents. It
-  took 17 min 32 s of wall time and 116.2 min of user plus system time, and
-  all six targets passed.
+  cores, on a tree that differs from this one only in the documents, with
+  one Python script of another job beside it. It took 8 min 47 s of wall
+  time and 57.5 min of user plus system time, and all six targets passed.
+  The same files took 17 min 32 s and 116.2 min with a layout run and the
+  seed sweep beside them, so these figures depend on the other load of the
+  machine.
 - On 2 cores it was timed, limited by `taskset` while other jobs ran on the
   other six, on a tree that differs from this one in the documents, in the
   two known-failing divider bench cases, which run in about 2 s, and in the
-  synthesis attributes that keep some check flops apart, which no
-  simulation reads. It took 60 min 31 s of wall time and 117.9 min of user
+  synthesis attributes that keep some check flops apart and the layout
+  constraints, which no simulation reads. It took 60 min 31 s of wall time and 117.9 min of user
   plus system time, and all six targets passed.
   The same run on the tree before the divider check changes took 60 min
   46 s and 118.9 min. CPU time grew from the 51.4 min of release 1.2 with
