@@ -259,7 +259,7 @@ the divide engine, the cycle of its ``obs_dwb_fire`` (section 13.3).
 
 An operation that does not commit early commits, or takes its trap, in the
 first cycle after its completion buffer entry is written in which it is at
-the head and fewer than 64 reports wait, one operation a cycle with early
+the head and fewer than 64 reports wait, one operation a cycle, early
 commits included. A report counts as waiting until the end of the cycle of
 its transfer, and an ``RDCR`` also waits as section 8 states. An illegal
 operation's entry counts as written when it leaves IS, and a load's in the
