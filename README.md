@@ -13,7 +13,8 @@ hardware faults and trap with two new causes. It is not called release 1.3,
 because two targets are missed (known issues): a flip into a covered flop of
 the binary divider's root registers can leave a wrong root with no trap
 (found by the fault campaign with its second seed), and the full design
-misses 425 MHz in synthesis, although every unit meets it in its own layout.
+misses 425 MHz in synthesis, although every unit meets it in its own layout
+(with port budgets of which some pairs between units do not fit one cycle).
 Toggle coverage was not measured on this tree. The seed sweep, the fault
 campaign and the 2-core CI run were measured on trees that differ from this
 one only as the known issues state (synthesis attributes, an equivalent
@@ -365,11 +366,21 @@ Timing and layout:
   as a whole. `ldq_wb_par` and `add_chk_e8` come from flops, but reach their
   ports about 145 ps after the edge, against the 100 ps that a flop input
   row of the taker assumes, so the paired rows missed by about 50 ps in
-  layout. This 45 ps gap holds for every flop input row of the file. Older
-  pairs also exceed one cycle when their two rows are added (`rf_rdata*`,
-  `rf_raddr*`, the port 0 and port 1 write data, the load and store request
-  ports, `ldq_wb_*`, `iss_flush` into the multipliers and
-  `iss_div_cancel`).
+  layout. This 45 ps gap holds for every flop input row of the file.
+- Other pairs of rows between units also add up to less than one cycle,
+  with logic in front of the driver's port in the RTL, so the unit layouts
+  do not show that these paths fit between the units: `rf_rdata*`,
+  `rf_raddr0`, `rf_lq_full` and `rf_sq_full`, `rf_st_accept`, the write
+  enable, address and data of register file port 0 and the write enable
+  and data of port 1, the load and store request ports, `iss_flush` into
+  the register file and the multipliers, `iss_div_cancel`, and the divide
+  engine's E4 result into the adder. The remaining pairs whose rows add up
+  to less, the control line and the stage outputs into a flop input row
+  among them, are driven straight from flops in the RTL (the multipliers'
+  E4 results through the OR at the top, which the adder's row counts), so
+  only the 45 ps gap above applies to them. This was found by adding the rows of every
+  pair and reading the driver of each port bit in the RTL, without a
+  timing run.
 - The part budgets of `rdq_iss` are the output of `make pnr-budgets
   UNIT=rdq_iss` on commit 4e20b25, the tree with the error detection before
   the host words check of the completion buffer was registered. Measured
