@@ -642,7 +642,8 @@ predicted from the unit's own inputs, captured when those inputs were loaded.
 Decimal fields are taken modulo 9, binary fields modulo 15, and a BCD form
 against a binary form of one value modulo 3. A residue is formed by
 ``rdq_res`` as the sum of the 4-bit groups of its field, each group counting
-with its value 0 to 15, and a product of residues by ``rdq_res_mul``. A digit
+with its value 0 to 15, and a product of residues by ``rdq_res_mul``. The
+sum is exact, and only its 12-bit total is reduced modulo 9 or 15. A digit
 shift therefore leaves a residue modulo 9 unchanged, and a binary shift by
 *s* bits multiplies a residue modulo 15 by 2^(*s* mod 4). For every checked
 field the tables below give its width, the weight of its top bit or digit and

@@ -13,7 +13,7 @@ module rdq_res #(
 );
 
   // --------------------------------------------------------------------------
-  // Tree size
+  // Sizes
   // --------------------------------------------------------------------------
   function integer ceil_log2;
     input integer value;
@@ -29,10 +29,11 @@ module rdq_res #(
   endfunction
 
   localparam integer GROUPS = (WIDTH + 3) / 4;
-  localparam integer LEVELS = ceil_log2(GROUPS);
-  localparam integer LEAVES = 1 << LEVELS;
-  localparam integer NODES = 2 * LEAVES - 1;
   localparam integer PAD = 4 * GROUPS - WIDTH;
+
+  // The sum of the groups and the correction below fits 12 bits up to 271
+  // groups; the folds take exactly 12.
+  localparam integer SUM_W = 12;
 
   // A set top bit takes one field modulus off the value: 2^WIDTH in binary,
   // which is 2^(WIDTH mod 4) modulo 15, and a power of ten in decimal, which
@@ -41,34 +42,14 @@ module rdq_res #(
   localparam [3:0] WRAP_DEC = 4'd8;
 
   // --------------------------------------------------------------------------
-  // Modular sum of two groups
+  // Exact sum of the groups
   // --------------------------------------------------------------------------
-  // Inputs and output lie in 0 to 15 and stand for their value modulo 9 or
-  // 15, so only the root is brought into the canonical range.
-  function [3:0] mod_add;
-    input [3:0] a;
-    input [3:0] b;
-    input dec;
-    reg [4:0] sum;
-    reg [4:0] eac;
-    reg [4:0] nine;
-    begin
-      sum = {1'b0, a} + {1'b0, b};
-      eac = {1'b0, sum[3:0]} + {4'd0, sum[4]};
-      nine = (sum >= 5'd27) ? sum - 5'd27 :
-             (sum >= 5'd18) ? sum - 5'd18 :
-             (sum >= 5'd16) ? sum - 5'd9 : sum;
-      mod_add = dec ? nine[3:0] : eac[3:0];
-    end
-  endfunction
-
-  // --------------------------------------------------------------------------
-  // Group tree
-  // --------------------------------------------------------------------------
-  // Heap order: node n has children 2n + 1 and 2n + 2, and the leaves are
-  // nodes LEAVES - 1 up. Leaves past the last group hold 0.
+  // Every group weighs 1 modulo either modulus (16 modulo 15, 10 modulo 9),
+  // so the field and the plain sum of its groups agree modulo both. One sum
+  // of all groups is built as a carry-save tree, which is far shallower than
+  // a tree of modular adds, and only its 12-bit total is reduced.
   wire [4*GROUPS-1:0] res_groups;
-  wire [ 4*NODES-1:0] res_node;
+  wire [       3:0] res_wrap;
 
   generate
     if (PAD > 0) begin : g_pad
@@ -78,30 +59,6 @@ module rdq_res #(
     end
   endgenerate
 
-  genvar node;
-
-  generate
-    for (node = 0; node < LEAVES; node = node + 1) begin : g_leaf
-      if (node < GROUPS) begin : g_group
-        assign res_node[4*(LEAVES-1+node)+:4] = res_groups[4*node+:4];
-      end else begin : g_empty
-        assign res_node[4*(LEAVES-1+node)+:4] = 4'd0;
-      end
-    end
-
-    for (node = 0; node < LEAVES - 1; node = node + 1) begin : g_sum
-      assign res_node[4*node+:4] = mod_add(
-          res_node[4*(2*node+1)+:4], res_node[4*(2*node+2)+:4], res_dec
-      );
-    end
-  endgenerate
-
-  // --------------------------------------------------------------------------
-  // Sign and canonical form
-  // --------------------------------------------------------------------------
-  wire [3:0] res_wrap;
-  wire [3:0] res_raw;
-
   generate
     if (SIGNED != 0) begin : g_signed
       assign res_wrap = res_value[WIDTH-1] ? (res_dec ? WRAP_DEC : WRAP_BIN) : 4'd0;
@@ -110,10 +67,64 @@ module rdq_res #(
     end
   endgenerate
 
-  assign res_raw = mod_add(res_node[3:0], res_wrap, res_dec);
+  // Heap order: node n has children 2n + 1 and 2n + 2, and the leaves are
+  // nodes LEAVES - 1 up. Leaves past the last group hold 0.
+  localparam integer LEVELS = ceil_log2(GROUPS);
+  localparam integer LEAVES = 1 << LEVELS;
+  localparam integer NODES = 2 * LEAVES - 1;
 
-  assign res_out = res_dec ? ((res_raw >= 4'd9) ? res_raw - 4'd9 : res_raw) :
-      ((res_raw == 4'd15) ? 4'd0 : res_raw);
+  wire [SUM_W*NODES-1:0] res_node;
+  wire [    SUM_W-1:0] res_sum;
+
+  genvar node;
+
+  generate
+    for (node = 0; node < LEAVES; node = node + 1) begin : g_leaf
+      if (node < GROUPS) begin : g_group
+        assign res_node[SUM_W*(LEAVES-1+node)+:SUM_W] = {{(SUM_W - 4) {1'b0}}, res_groups[4*node+:4]};
+      end else begin : g_empty
+        assign res_node[SUM_W*(LEAVES-1+node)+:SUM_W] = {SUM_W{1'b0}};
+      end
+    end
+
+    for (node = 0; node < LEAVES - 1; node = node + 1) begin : g_sum
+      assign res_node[SUM_W*node+:SUM_W] = res_node[SUM_W*(2*node+1)+:SUM_W] +
+          res_node[SUM_W*(2*node+2)+:SUM_W];
+    end
+  endgenerate
+
+  assign res_sum = res_node[SUM_W-1:0] + {{(SUM_W - 4) {1'b0}}, res_wrap};
+
+  // --------------------------------------------------------------------------
+  // Modulo 15
+  // --------------------------------------------------------------------------
+  // 16 is 1 modulo 15, so the nibbles of the sum add, twice more with an
+  // end-around carry.
+  wire [5:0] res_bin_fold = {2'd0, res_sum[3:0]} + {2'd0, res_sum[7:4]} + {2'd0, res_sum[11:8]};
+  wire [4:0] res_bin_eac = {1'b0, res_bin_fold[3:0]} + {3'd0, res_bin_fold[5:4]};
+  wire [3:0] res_bin_raw = res_bin_eac[3:0] + {3'd0, res_bin_eac[4]};
+  wire [3:0] res_bin = (res_bin_raw == 4'd15) ? 4'd0 : res_bin_raw;
+
+  // --------------------------------------------------------------------------
+  // Modulo 9
+  // --------------------------------------------------------------------------
+  // 8 is -1 modulo 9, so the octal digits of the sum add with alternating
+  // signs. 18 keeps the total positive, between 4 and 32.
+  function [3:0] mod9_fold;
+    input [SUM_W-1:0] sum;
+    reg [5:0] alt;
+    reg [5:0] rem;
+    begin
+      alt = 6'd18 + {3'd0, sum[2:0]} + {3'd0, sum[8:6]} - {3'd0, sum[5:3]} - {3'd0, sum[11:9]};
+      rem = (alt >= 6'd27) ? alt - 6'd27 : (alt >= 6'd18) ? alt - 6'd18 :
+          (alt >= 6'd9) ? alt - 6'd9 : alt;
+      mod9_fold = rem[3:0];
+    end
+  endfunction
+
+  wire [3:0] res_dec_mod = mod9_fold(res_sum);
+
+  assign res_out = res_dec ? res_dec_mod : res_bin;
 
   // Modulo 3: 4 is 1 modulo 3, so the two halves of the residue add.
   wire [2:0] res_half_sum = {1'b0, res_out[3:2]} + {1'b0, res_out[1:0]};

@@ -47,17 +47,16 @@ module rdq_res_fv #(
   // Reference by exact sums
   // --------------------------------------------------------------------------
   // Every group weighs 1 modulo the modulus (16 modulo 15, 10 modulo 9), so
-  // the value modulo m is the sum of its groups modulo m. The sum is formed as
-  // a balanced tree of exact sums, each reduced by %, which keeps the solver
-  // on small terms at the wide fields.
+  // the value modulo m is the exact sum of its groups modulo m. The sum is
+  // formed as a balanced tree and reduced by % once.
   wire [4*LEAVES-1:0] groups = res_value;
   wire [4:0] modulus = res_dec ? 5'd9 : 5'd15;
-  logic [4:0] tree[NODES];
+  logic [11:0] tree[NODES];
 
   always_comb begin
     for (int node = NODES - 1; node >= 0; node--) begin
-      if (node >= LEAVES - 1) tree[node] = {1'b0, groups[4*(node-LEAVES+1)+:4]} % modulus;
-      else tree[node] = (tree[2*node+1] + tree[2*node+2]) % modulus;
+      if (node >= LEAVES - 1) tree[node] = {8'd0, groups[4*(node-LEAVES+1)+:4]};
+      else tree[node] = tree[2*node+1] + tree[2*node+2];
     end
   end
 
@@ -66,7 +65,7 @@ module rdq_res_fv #(
   localparam [4:0] BIN_FIELD = (2 ** (WIDTH % 4)) % 15;
   wire [4:0] field = res_dec ? 5'd1 : BIN_FIELD;
   wire       negative = res_value[WIDTH-1];
-  wire [4:0] plain_ref = tree[0];
+  wire [4:0] plain_ref = 5'(tree[0] % modulus);
   wire [4:0] signed_ref = negative ? (plain_ref + modulus - field) % modulus : plain_ref;
 
   // --------------------------------------------------------------------------

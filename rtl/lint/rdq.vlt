@@ -28,9 +28,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rdq_pak.v" -match "*rnd_exp_e8*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rdq_div.v" -match "*iss_host_e2*"
 
 // Residue generator and residue product
-// The modular sums keep a fifth bit that the reduction drops again.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/rdq_res.v" -match "*'eac'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/rdq_res.v" -match "*'nine'*"
+// The reductions and the modular sums keep high bits that end at zero.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdq_res.v" -match "*'rem'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rdq_res_mul.v" -match "*'res_bin_eac'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rdq_res_mul.v" -match "*'res_dec_mod'*"
 
