@@ -48,7 +48,7 @@ PNR_TIMEOUT   ?= 5400
 PNR_PLATFORM  := asap7
 
 # Results of the flow for run $(1)
-pnr_work    = $(CURDIR)/$(PNR_DIR)/$(1)
+pnr_work    = $(abspath $(PNR_DIR)/$(1))
 pnr_results = $(call pnr_work,$(1))/results/$(PNR_PLATFORM)/$(1)/base
 pnr_logs    = $(call pnr_work,$(1))/logs/$(PNR_PLATFORM)/$(1)/base
 
@@ -88,7 +88,7 @@ define pnr_run
 	cp -p $(PNR_SDC) $(call pnr_results,$(1))/1_2_yosys.sdc
 	cp -p $(PNR_DIR)/$(1)/synth/$(1).v $(PNR_DIR)/$(1)/$(1)_synth.v
 	MAKEFLAGS= timeout $(PNR_TIMEOUT) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	    DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) UNIT=$(1) \
+	    DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) UNIT=$(1) \
 	    WORK_HOME=$(call pnr_work,$(1)) POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_align.tcl \
 	    OPENROAD_EXE=$$(command -v $(PNR_TOOL)) NUM_CORES=$(PNR_CORES) \
 	    SYNTH_NETLIST_FILES=$(call pnr_results,$(1))/1_2_yosys.v \
