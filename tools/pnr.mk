@@ -79,14 +79,19 @@ define pnr_run
 	    -threads $(PNR_CORES) -effort $(SYNTH_EFFORT) -goal $(SYNTH_GOAL) \
 	    -stages $(PNR_DIR)/$(1)/synth/stages \
 	    -f $(call pnr_list,$(1)) > $(PNR_DIR)/$(1)/synth.log 2>&1 || status=$$?; \
+	if [ $$status -eq 124 ]; then \
+	    echo "synthesis of $(1) timed out after $(SYNTH_TIMEOUT) s" | tee $(PNR_DIR)/$(1)/stopped; exit 1; \
+	fi; \
 	if [ ! -s $(PNR_DIR)/$(1)/synth/$(1).v ] || [ ! -s $(PNR_DIR)/$(1)/synth/summary.txt ]; then \
-	    echo "synthesis of $(1) gave no netlist, see $(PNR_DIR)/$(1)/synth.log"; exit 1; \
+	    echo "synthesis of $(1) gave no netlist, see $(PNR_DIR)/$(1)/synth.log" | tee $(PNR_DIR)/$(1)/stopped; \
+	    exit 1; \
 	fi; \
 	if [ $$status -ne 0 ]; then echo "synthesis of $(1) ended with $$status, layout goes on"; fi
 	mkdir -p $(call pnr_results,$(1))
 	cp -p $(PNR_DIR)/$(1)/synth/$(1).v $(call pnr_results,$(1))/1_2_yosys.v
 	cp -p $(PNR_SDC) $(call pnr_results,$(1))/1_2_yosys.sdc
 	cp -p $(PNR_DIR)/$(1)/synth/$(1).v $(PNR_DIR)/$(1)/$(1)_synth.v
+	status=0; \
 	MAKEFLAGS= timeout $(PNR_TIMEOUT) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) UNIT=$(1) \
 	    WORK_HOME=$(call pnr_work,$(1)) POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_align.tcl \
@@ -94,8 +99,14 @@ define pnr_run
 	    SYNTH_NETLIST_FILES=$(call pnr_results,$(1))/1_2_yosys.v \
 	    -o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc \
 	    $(call pnr_logs,$(1))/6_report.log $(call pnr_results,$(1))/6_final.v \
-	    > $(PNR_DIR)/$(1)/flow.log 2>&1 || \
-	    { echo "the flow stopped on $(1), see $(PNR_DIR)/$(1)/flow.log"; exit 1; }
+	    > $(PNR_DIR)/$(1)/flow.log 2>&1 || status=$$?; \
+	if [ $$status -eq 124 ]; then \
+	    echo "the flow timed out on $(1) after $(PNR_TIMEOUT) s" | tee $(PNR_DIR)/$(1)/stopped; exit 1; \
+	elif [ $$status -ne 0 ]; then \
+	    echo "the flow stopped on $(1) with $$status, see $(PNR_DIR)/$(1)/flow.log" \
+	        | tee $(PNR_DIR)/$(1)/stopped; \
+	    exit 1; \
+	fi
 	cp -p $(call pnr_results,$(1))/6_final.v $(PNR_DIR)/$(1)/$(1)_route.v
 	echo $$(( $$(date +%s) - $$(cat $(PNR_DIR)/$(1)/start_time) )) > $(PNR_DIR)/$(1)/seconds
 endef
@@ -103,8 +114,9 @@ endef
 # ----------------------------------------------------------------------------
 # Targets
 # ----------------------------------------------------------------------------
-# A run that stops leaves no summary, which the report counts as a failure,
-# so the other runs go on and the report still covers every run.
+# A run that stops writes its reason to <run>/stopped and leaves no done
+# marker, which the report counts as a failure, so the other runs go on and
+# the report still covers every run.
 PNR_DONE := $(foreach run,$(PNR_RUNS),$(PNR_DIR)/$(run)/done)
 
 $(PNR_DIR)/%/done: FORCE
