@@ -4,18 +4,24 @@
 # ============================================================================
 """Print the figures of each layout run and fail on any miss.
 
-A run passes when every net is routed, the router left no violation and
-no setup or hold slack is negative at either corner. A missing summary, a
-missing figure or a line that does not parse fails the run.
+A run passes when it finished, every net is routed, the router left no
+violation and no setup or hold slack is negative at either corner. A run
+that stopped, a missing summary, a missing figure, a line that does not
+parse and a corner where no path was timed fail the run.
 """
 
 import argparse
+import math
 import pathlib
 import sys
 
 PLATFORM = "asap7"
 CORNERS = ("WC", "BC")
 COUNTS = ("cells", "drc", "unrouted")
+SLACKS = tuple(
+    f"{kind}_wns_{corner}" for corner in CORNERS for kind in ("setup", "hold"))
+# The timer gives a slack of about 1e42 ps where no path is timed.
+UNTIMED_PS = 1e9
 FIGURES = ("area_um2",) + tuple(
     f"{kind}_{figure}_{corner}"
     for corner in CORNERS
@@ -28,7 +34,17 @@ def summary_path(build, run):
     return build / run / "reports" / PLATFORM / run / "base" / "rdq_summary.txt"
 
 
-def read_summary(path):
+def finished(build, run):
+    """Raise ValueError unless the run went to its end."""
+    stopped = build / run / "stopped"
+    if stopped.is_file():
+        reason = " ".join(stopped.read_text().split()) or "no reason given"
+        raise ValueError(f"stopped: {reason}")
+    if not (build / run / "done").is_file():
+        raise ValueError(f"no run finished in {build / run}")
+
+
+def read_summary(path, run):
     """Return the figures of one summary, or raise ValueError."""
     if not path.is_file():
         raise ValueError(f"no summary at {path}")
@@ -40,6 +56,11 @@ def read_summary(path):
         if len(words) != 2:
             raise ValueError(f"{path}:{number} does not parse: {line!r}")
         values[words[0]] = words[1]
+
+    if "unit" not in values:
+        raise ValueError(f"{path} has no unit")
+    if values["unit"] != run:
+        raise ValueError(f"{path} is the summary of {values['unit']}")
 
     figures = {}
     for name in COUNTS:
@@ -56,6 +77,11 @@ def read_summary(path):
             figures[name] = float(values[name])
         except ValueError:
             raise ValueError(f"{path}: {name} is {values[name]!r}") from None
+        if not math.isfinite(figures[name]):
+            raise ValueError(f"{path}: {name} is {values[name]!r}")
+    for name in SLACKS:
+        if figures[name] >= UNTIMED_PS:
+            raise ValueError(f"{path}: no path was timed for {name}")
     return figures
 
 
@@ -109,7 +135,8 @@ def main():
     failed = 0
     for run in args.runs:
         try:
-            figures = read_summary(summary_path(args.build, run))
+            finished(args.build, run)
+            figures = read_summary(summary_path(args.build, run), run)
             figures["synth_cells"] = synthesis_cells(args.build, run)
         except ValueError as error:
             failed += 1
