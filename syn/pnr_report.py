@@ -5,9 +5,10 @@
 """Print the figures of each layout run and fail on any miss.
 
 A run passes when it finished, every net is routed, the router left no
-violation and no setup or hold slack is negative at either corner. A run
-that stopped, a missing summary, a missing figure, a line that does not
-parse and a corner where no path was timed fail the run.
+violation, every clock has the period of the specification and no setup or
+hold slack is negative at either corner. A run that stopped, a missing
+summary, a missing figure, a line that does not parse and a corner where
+no clock is defined or no path was timed fail the run.
 """
 
 import argparse
@@ -22,6 +23,8 @@ SLACKS = tuple(
     f"{kind}_wns_{corner}" for corner in CORNERS for kind in ("setup", "hold"))
 # The timer gives a slack of about 1e42 ps where no path is timed.
 UNTIMED_PS = 1e9
+# 425 MHz
+PERIOD_PS = 2353.0
 FIGURES = ("area_um2",) + tuple(
     f"{kind}_{figure}_{corner}"
     for corner in CORNERS
@@ -82,6 +85,19 @@ def read_summary(path, run):
     for name in SLACKS:
         if figures[name] >= UNTIMED_PS:
             raise ValueError(f"{path}: no path was timed for {name}")
+
+    for corner in CORNERS:
+        periods = {name: value for name, value in values.items()
+                   if name.startswith("period_") and name.endswith(f"_{corner}")}
+        if not periods:
+            raise ValueError(f"{path} has no clock at {corner}")
+        for name, value in periods.items():
+            try:
+                period = float(value)
+            except ValueError:
+                raise ValueError(f"{path}: {name} is {value!r}") from None
+            if abs(period - PERIOD_PS) > 0.05:
+                raise ValueError(f"{path}: {name} is {value} ps, not {PERIOD_PS:.0f}")
     return figures
 
 

@@ -72,6 +72,16 @@ foreach corner $::env(TIMING_CORNERS) {
         puts $summary [format "%-20s %.1f" ${kind}_tns_$corner $tns]
     }
 }
+
+# Clocks of each corner's mode
+foreach corner $::env(TIMING_CORNERS) {
+    set_mode $corner
+    foreach clock [all_clocks] {
+        puts $summary [format "%-20s %.1f" period_[get_name $clock]_$corner \
+                           [get_property $clock period]]
+    }
+}
+set_mode [lindex $::env(TIMING_CORNERS) 0]
 close $summary
 
 # Failing paths, for the record of misses

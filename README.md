@@ -243,6 +243,12 @@ error. Its results are in `rtl/gen/xcv_search.txt` and its method in
 2353 ps, and checks setup and hold at the slow (WC) and fast (BC) corners.
 Each corner is timed in a timing mode of its own, so the port clock takes
 that corner's clock tree latency in hold repair and in the final report.
+A run fails, and `make pnr` exits non-zero, when its synthesis or a stage
+of the flow stops or times out, when its summary is missing or does not
+parse, when a net is unrouted or the router leaves a violation, when a
+clock of either corner does not have the period of 2353 ps or no path is
+timed, and when a setup or hold slack is negative at WC or BC.
+
 Port delays come from the stage that drives or takes each port at the top
 and are listed in `syn/rdq_unit.sdc`. `rdq_iss`, `rdq_bmul`, `rdq_dmul` and,
 with its residue checks, `rdq_div` pass 40,000 cells, so their submodules
