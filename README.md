@@ -728,4 +728,7 @@ CI (`.ci/run`) runs these six targets side by side. `make synth`, `make pnr`,
 `make pnr-equiv`, `make gls`, `make sweep`, `make coverage-toggle`,
 `make coverage-units`, `make xcv-search`, `make dsqrt-bounds` and
 `make faults` (the fault campaign of `doc/faults.rst`) run outside CI.
+`make synth`, `make pnr`, `make pnr-equiv` and `make gls` need `FLOW_HOME`
+set to the OpenROAD-flow-scripts flow folder, whose ASAP7 platform they
+read.
 `tools/README.rst` lists the tool that runs each step and its version.
