@@ -224,6 +224,10 @@ in ``make test``.
        the sweep, the FMA tests of unit ``dmul``, the square root tests of
        unit ``ddiv``, and the model's own FMA and square root tests
      - see section 4, and rows F1 and F2 of ``doc/design_review.rst``
+   * - Operand patterns of the multipliers, dividers, conversions and adder
+     - ``test_top_datapath``
+     - bit, digit and shift patterns with a seeded sweep, each model value
+       also checked against the specification
    * - Loads, stores and the L1 port
      - ``test_top_mem``
      - see section 4
