@@ -276,6 +276,11 @@ in ``make test``.
        or that a trap cancelled, offered as early as possible and arriving
        one cycle before, in and one cycle after the cycle the older result
        reaches (or would have reached) the pipeline
+   * - Engine sequences, traps and resets in flight
+     - ``test_top_sequences``
+     - every ordered pair of multiplier kinds back to back, divide pairs at
+       the earliest IS, and a trap, ``trap_ack`` or reset in flight of each
+       engine class
    * - Synthesized netlist
      - ``make gls``: ``test_top_xstart`` and ``test_random_mixed`` of
        ``test_top_random`` on the ASAP7 cell models, outside ``make test``
