@@ -33,7 +33,8 @@ LONG_RUNS     := test_top_dfma test_top_arith test_top_xcv test_dmul test_top_ed
                  test_top_ops test_ddiv test_rnd test_top_corner test_rf_random \
                  test_top_early_ack test_bmul_fma test_unp test_top_mem test_top_retire \
                  test_bmul_cvt test_top_perf test_bmul_chain test_top_cover \
-                 test_top_review_retire test_add test_top_reset test_pak test_top_trap
+                 test_top_review_retire test_add test_top_reset test_pak test_top_trap \
+                 test_top_sequences test_top_datapath
 long_first     = $(foreach run,$(LONG_RUNS),$(filter %/$(run)/results.xml,$(1))) \
                  $(filter-out $(foreach run,$(LONG_RUNS),%/$(run)/results.xml),$(1))
 
