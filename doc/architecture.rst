@@ -645,10 +645,13 @@ against a binary form of one value modulo 3. A residue is formed by
 with its value 0 to 15, and a product of residues by ``rdq_res_mul``. The
 sum is exact, and only its 12-bit total is reduced modulo 9 or 15. A digit
 shift therefore leaves a residue modulo 9 unchanged, and a binary shift by
-*s* bits multiplies a residue modulo 15 by 2^(*s* mod 4). For every checked
-field the tables below give its width, the weight of its top bit or digit and
-the source of its wrap count, and the prediction takes off every wrap that
-the datapath drops. Each relation is exact for every fault-free operation, so
+*s* bits multiplies a residue modulo 15 by 2^(*s* mod 4). The converter
+checks need only the residue modulo 3 and form it in trees of their own,
+from the residues of the 2-bit pairs of a field, because every pair weighs 1
+modulo 3 in binary and in BCD. For every checked field the tables below
+give its width, the weight of its top bit or digit and the source of its
+wrap count, and the prediction takes off every wrap that the datapath
+drops. Each relation is exact for every fault-free operation, so
 no check fires without a fault.
 
 The residue trees read existing flops or flop-to-flop copies and end in

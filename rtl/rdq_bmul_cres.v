@@ -9,7 +9,8 @@ module rdq_bmul_cres (
     cres_to_dec_e2,
     cres_neg_e2,
     cres_host_e2,
-    cres_digits_e2,
+    cres_coef_e2,
+    cres_shift_e2,
     cres_step,
     cres_done,
     cres_to_dec,
@@ -26,6 +27,15 @@ module rdq_bmul_cres (
   localparam integer CRES_INT_W = 80;
   localparam integer CRES_ACC_W = 67;
   localparam integer CRES_MAG_W = 55;
+  localparam integer CRES_TREE_W = 128;
+
+  // The integer digits of a decimal source are the coefficient digits i
+  // with 35 - shift <= i <= 54 - shift
+  localparam integer CRES_COEF_DIG = RDQ_DIG34;
+  localparam integer CRES_FRAC_DIG = 35;
+  localparam integer CRES_INT_DIG = 20;
+  localparam integer CRES_SHIFT_W = 6;
+  localparam integer CRES_SHIFTS = 1 << CRES_SHIFT_W;
 
   // ---------------------------------------------------------------------------
   // Ports
@@ -38,7 +48,8 @@ module rdq_bmul_cres (
   input wire cres_to_dec_e2;
   input wire cres_neg_e2;
   input wire [RDQ_HOST_W-1:0] cres_host_e2;
-  input wire [CRES_INT_W-1:0] cres_digits_e2;
+  input wire [RDQ_COEF_W-1:0] cres_coef_e2;
+  input wire [CRES_SHIFT_W-1:0] cres_shift_e2;
 
   input wire cres_step;
   input wire cres_done;
@@ -50,44 +61,116 @@ module rdq_bmul_cres (
   output reg cres_fail_e6;
 
   // ===========================================================================
+  // Modulo 3 arithmetic
+  // ===========================================================================
+  // Every bit pair weighs 1 modulo 3, in binary (4 = 1) and in BCD (4 = 1
+  // inside a digit, 10 = 1 between digits), so one tree of pair residues
+  // serves every field of the check. It is far shallower than the shared
+  // modulo 9 and 15 generator, of which the check needs only modulo 3.
+  function automatic [1:0] mod3_add;
+    input [1:0] a;
+    input [1:0] b;
+    reg [2:0] sum;
+    begin
+      sum = {1'b0, a} + {1'b0, b};
+      mod3_add = (sum >= 3'd3) ? sum[1:0] - 2'd3 : sum[1:0];
+    end
+  endfunction
+
+  function automatic [1:0] mod3_sub;
+    input [1:0] a;
+    input [1:0] b;
+    begin
+      mod3_sub = mod3_add(a, {b[0], b[1]});
+    end
+  endfunction
+
+  function automatic [1:0] mod3_pair;
+    input [1:0] pair;
+    begin
+      mod3_pair = (pair == 2'd3) ? 2'd0 : pair;
+    end
+  endfunction
+
+  function automatic [1:0] mod3_tree;
+    input [CRES_TREE_W-1:0] value;
+    reg [CRES_TREE_W-1:0] node;
+    integer count;
+    integer pair;
+    begin
+      node = {CRES_TREE_W{1'b0}};
+      for (pair = 0; pair < CRES_TREE_W / 2; pair = pair + 1) begin
+        node[2*pair+:2] = mod3_pair(value[2*pair+:2]);
+      end
+      for (count = CRES_TREE_W / 4; count >= 1; count = count / 2) begin
+        for (pair = 0; pair < count; pair = pair + 1) begin
+          node[2*pair+:2] = mod3_add(node[4*pair+:2], node[4*pair+2+:2]);
+        end
+      end
+      mod3_tree = node[1:0];
+    end
+  endfunction
+
+  // ===========================================================================
   // E2: source residue
   // ===========================================================================
   // An integer source is converted as its magnitude, 2^64 - host when it is
-  // negative, and 2^64 is 1 modulo 15. A decimal source is converted as
-  // the integer digits of its shifted coefficient.
-  wire [3:0] cres_host_r;
-  wire [1:0] cres_mag_mod3;
-  wire [1:0] cres_digits_mod3;
+  // negative, and 2^64 is 1 modulo 3.
+  wire [1:0] cres_host_mod3 = mod3_tree({{(CRES_TREE_W - RDQ_HOST_W) {1'b0}}, cres_host_e2});
+  wire [1:0] cres_mag_mod3 = cres_neg_e2 ? mod3_sub(2'd1, cres_host_mod3) : cres_host_mod3;
 
-  rdq_res #(
-      .WIDTH (RDQ_HOST_W),
-      .SIGNED(0)
-  ) u_host (
-      .res_dec  (1'b0),
-      .res_value(cres_host_e2),
-      .res_out  (cres_host_r),
-      .res_mod3 ()
-  );
+  // ---------------------------------------------------------------------------
+  // Decimal source
+  // ---------------------------------------------------------------------------
+  // The source is the integer digits of the shifted coefficient. Their
+  // residue is the difference of two prefix residues of the coefficient,
+  // which are ready before the shift, so the shift only picks two of them
+  // and does not wait on the digit shifter.
+  reg [2*CRES_COEF_DIG-1:0] cres_prefix;
+  integer span;
+  integer dig;
 
-  rdq_res #(
-      .WIDTH (8),
-      .SIGNED(0)
-  ) u_mag (
-      .res_dec  (1'b0),
-      .res_value(cres_neg_e2 ? {4'd1, ~cres_host_r} : {4'd0, cres_host_r}),
-      .res_out  (),
-      .res_mod3 (cres_mag_mod3)
-  );
+  always @(*) begin
+    for (dig = 0; dig < CRES_COEF_DIG; dig = dig + 1) begin
+      cres_prefix[2*dig+:2] =
+          mod3_add(mod3_pair(cres_coef_e2[4*dig+:2]), mod3_pair(cres_coef_e2[4*dig+2+:2]));
+    end
+    for (span = 1; span < CRES_COEF_DIG; span = span * 2) begin
+      for (dig = CRES_COEF_DIG - 1; dig >= span; dig = dig - 1) begin
+        cres_prefix[2*dig+:2] = mod3_add(cres_prefix[2*dig+:2], cres_prefix[2*(dig-span)+:2]);
+      end
+    end
+  end
 
-  rdq_res #(
-      .WIDTH (CRES_INT_W),
-      .SIGNED(0)
-  ) u_digits (
-      .res_dec  (1'b1),
-      .res_value(cres_digits_e2),
-      .res_out  (),
-      .res_mod3 (cres_digits_mod3)
-  );
+  // Residue of digits 0 to top, 0 when top is negative
+  function automatic [1:0] prefix_at;
+    input [2*CRES_COEF_DIG-1:0] prefix;
+    input integer top;
+    begin
+      if (top < 0) begin
+        prefix_at = 2'd0;
+      end else if (top >= CRES_COEF_DIG) begin
+        prefix_at = prefix[2*CRES_COEF_DIG-1-:2];
+      end else begin
+        prefix_at = prefix[2*top+:2];
+      end
+    end
+  endfunction
+
+  reg [2*CRES_SHIFTS-1:0] cres_upper_tab;
+  reg [2*CRES_SHIFTS-1:0] cres_lower_tab;
+  integer shift;
+
+  always @(*) begin
+    for (shift = 0; shift < CRES_SHIFTS; shift = shift + 1) begin
+      cres_upper_tab[2*shift+:2] = prefix_at(cres_prefix, CRES_FRAC_DIG + CRES_INT_DIG - 1 - shift);
+      cres_lower_tab[2*shift+:2] = prefix_at(cres_prefix, CRES_FRAC_DIG - 1 - shift);
+    end
+  end
+
+  wire [1:0] cres_upper = cres_upper_tab[{cres_shift_e2, 1'b0}+:2];
+  wire [1:0] cres_lower = cres_lower_tab[{cres_shift_e2, 1'b0}+:2];
+  wire [1:0] cres_digits_mod3 = mod3_sub(cres_upper, cres_lower);
 
   // ===========================================================================
   // Expected residue, every cycle the converter holds data
@@ -96,16 +179,6 @@ module rdq_bmul_cres (
   // 10^4 is 1 modulo 3. Binary to BCD after s steps holds the top bits of
   // the magnitude as BCD and the rest in mag, moved up by 11s bits, and
   // 2^11 is -1 modulo 3, so mag - bcd is (-1)^s times the source.
-  function [1:0] mod3_sub;
-    input [1:0] a;
-    input [1:0] b;
-    reg [2:0] diff;
-    begin
-      diff = {1'b0, a} + 3'd3 - {1'b0, b};
-      mod3_sub = (diff >= 3'd3) ? diff[1:0] - 2'd3 : diff[1:0];
-    end
-  endfunction
-
   reg [1:0] cres_expect;
   reg cres_active;
   reg cres_tail;
@@ -148,39 +221,9 @@ module rdq_bmul_cres (
   // because a flip can be carried out of the top of bcd or acc by the
   // later steps, or wrap a digit in the add of 3, and both can cancel it
   // modulo 3.
-  wire [1:0] cres_bcd_mod3;
-  wire [1:0] cres_acc_mod3;
-  wire [1:0] cres_held_mod3;
-
-  rdq_res #(
-      .WIDTH (CRES_INT_W),
-      .SIGNED(0)
-  ) u_bcd (
-      .res_dec  (1'b1),
-      .res_value(cres_bcd),
-      .res_out  (),
-      .res_mod3 (cres_bcd_mod3)
-  );
-
-  rdq_res #(
-      .WIDTH (CRES_ACC_W),
-      .SIGNED(0)
-  ) u_acc (
-      .res_dec  (1'b0),
-      .res_value(cres_acc),
-      .res_out  (),
-      .res_mod3 (cres_acc_mod3)
-  );
-
-  rdq_res #(
-      .WIDTH (CRES_MAG_W),
-      .SIGNED(0)
-  ) u_held (
-      .res_dec  (1'b0),
-      .res_value(cres_mag),
-      .res_out  (),
-      .res_mod3 (cres_held_mod3)
-  );
+  wire [1:0] cres_bcd_mod3 = mod3_tree({{(CRES_TREE_W - CRES_INT_W) {1'b0}}, cres_bcd});
+  wire [1:0] cres_acc_mod3 = mod3_tree({{(CRES_TREE_W - CRES_ACC_W) {1'b0}}, cres_acc});
+  wire [1:0] cres_held_mod3 = mod3_tree({{(CRES_TREE_W - CRES_MAG_W) {1'b0}}, cres_mag});
 
   reg [1:0] cres_result_s2;
   reg [1:0] cres_source_s2;
@@ -199,7 +242,7 @@ module rdq_bmul_cres (
   always @(posedge clk) begin
     if (cres_live) begin
       cres_result_s2 <= cres_to_dec ? mod3_sub(cres_held_mod3, cres_bcd_mod3) :
-          mod3_sub(cres_acc_mod3, mod3_sub(2'd0, cres_bcd_mod3));
+          mod3_add(cres_acc_mod3, cres_bcd_mod3);
       cres_source_s2 <= cres_expect;
       cres_first_s2  <= cres_first;
     end

@@ -25,6 +25,7 @@ module rdq_bmul_xcres (
   // Widths
   // ---------------------------------------------------------------------------
   localparam integer XCRES_VAL_W = 113;
+  localparam integer XCRES_TREE_W = 256;
 
   // ---------------------------------------------------------------------------
   // Ports
@@ -64,7 +65,7 @@ module rdq_bmul_xcres (
   localparam integer XCRES_Y_TOP_W = RDQ_XCV_INT_W - XCRES_Y_GROUPS * XCRES_Y_GROUP_W;
   localparam integer XCRES_QUEUE_W = 2 * XCRES_Y_GROUPS;
 
-  function [1:0] mod3_add;
+  function automatic [1:0] mod3_add;
     input [1:0] a;
     input [1:0] b;
     reg [2:0] sum;
@@ -74,65 +75,61 @@ module rdq_bmul_xcres (
     end
   endfunction
 
-  function [1:0] mod3_neg;
+  function automatic [1:0] mod3_neg;
     input [1:0] a;
     begin
       mod3_neg = (a == 2'd0) ? 2'd0 : 2'd3 - a;
     end
   endfunction
 
-  wire [1:0] xcres_coef_top_mod3;
-  wire [2*XCRES_COEF_GROUPS-1:0] xcres_coef_groups_mod3;
-  wire [1:0] xcres_y_top_mod3;
-  wire [XCRES_QUEUE_W-1:0] xcres_y_groups_mod3;
+  // Every bit pair weighs 1 modulo 3, in binary (4 = 1) and in BCD (4 = 1
+  // inside a digit, 10 = 1 between digits), so one tree of pair residues
+  // serves every field. It is far shallower than the shared modulo 9 and 15
+  // generator, of which the check needs only modulo 3.
+  function automatic [1:0] mod3_tree;
+    input [XCRES_TREE_W-1:0] value;
+    reg [XCRES_TREE_W-1:0] node;
+    integer count;
+    integer pair;
+    begin
+      node = {XCRES_TREE_W{1'b0}};
+      for (pair = 0; pair < XCRES_TREE_W / 2; pair = pair + 1) begin
+        node[2*pair+:2] = (value[2*pair+:2] == 2'd3) ? 2'd0 : value[2*pair+:2];
+      end
+      for (count = XCRES_TREE_W / 4; count >= 1; count = count / 2) begin
+        for (pair = 0; pair < count; pair = pair + 1) begin
+          node[2*pair+:2] = mod3_add(node[4*pair+:2], node[4*pair+2+:2]);
+        end
+      end
+      mod3_tree = node[1:0];
+    end
+  endfunction
 
-  rdq_res #(
-      .WIDTH (XCRES_COEF_TOP_W),
-      .SIGNED(0)
-  ) u_coef_top (
-      .res_dec  (1'b1),
-      .res_value(xcres_coef_e2[RDQ_COEF_W-1-:XCRES_COEF_TOP_W]),
-      .res_out  (),
-      .res_mod3 (xcres_coef_top_mod3)
+  wire [1:0] xcres_coef_top_mod3 = mod3_tree(
+      {{(XCRES_TREE_W - XCRES_COEF_TOP_W) {1'b0}}, xcres_coef_e2[RDQ_COEF_W-1-:XCRES_COEF_TOP_W]}
   );
-
-  rdq_res #(
-      .WIDTH (XCRES_Y_TOP_W),
-      .SIGNED(0)
-  ) u_y_top (
-      .res_dec  (1'b0),
-      .res_value(xcres_y[RDQ_XCV_INT_W-1-:XCRES_Y_TOP_W]),
-      .res_out  (),
-      .res_mod3 (xcres_y_top_mod3)
+  wire [1:0] xcres_y_top_mod3 = mod3_tree(
+      {{(XCRES_TREE_W - XCRES_Y_TOP_W) {1'b0}}, xcres_y[RDQ_XCV_INT_W-1-:XCRES_Y_TOP_W]}
   );
+  reg [2*XCRES_COEF_GROUPS-1:0] xcres_coef_groups_mod3;
+  reg [XCRES_QUEUE_W-1:0] xcres_y_groups_mod3;
+  integer group;
 
-  genvar group;
-
-  generate
-    for (group = 0; group < XCRES_COEF_GROUPS; group = group + 1) begin : g_coef
-      rdq_res #(
-          .WIDTH (XCRES_COEF_GROUP_W),
-          .SIGNED(0)
-      ) u_group (
-          .res_dec  (1'b1),
-          .res_value(xcres_coef_e2[group*XCRES_COEF_GROUP_W+:XCRES_COEF_GROUP_W]),
-          .res_out  (),
-          .res_mod3 (xcres_coef_groups_mod3[2*group+:2])
+  always @(*) begin
+    for (group = 0; group < XCRES_COEF_GROUPS; group = group + 1) begin
+      xcres_coef_groups_mod3[2*group+:2] = mod3_tree(
+        {
+          {(XCRES_TREE_W - XCRES_COEF_GROUP_W) {1'b0}},
+          xcres_coef_e2[group*XCRES_COEF_GROUP_W+:XCRES_COEF_GROUP_W]
+        }
       );
     end
-
-    for (group = 0; group < XCRES_Y_GROUPS; group = group + 1) begin : g_y
-      rdq_res #(
-          .WIDTH (XCRES_Y_GROUP_W),
-          .SIGNED(0)
-      ) u_group (
-          .res_dec  (1'b0),
-          .res_value(xcres_y[group*XCRES_Y_GROUP_W+:XCRES_Y_GROUP_W]),
-          .res_out  (),
-          .res_mod3 (xcres_y_groups_mod3[2*group+:2])
-      );
+    for (group = 0; group < XCRES_Y_GROUPS; group = group + 1) begin
+      xcres_y_groups_mod3[2*group+:2] =
+          mod3_tree({{(XCRES_TREE_W - XCRES_Y_GROUP_W) {1'b0}},
+                     xcres_y[group*XCRES_Y_GROUP_W+:XCRES_Y_GROUP_W]});
     end
-  endgenerate
+  end
 
   // ---------------------------------------------------------------------------
   // Expected residue of the converter's value
@@ -185,28 +182,8 @@ module rdq_bmul_xcres (
     end
   end
 
-  wire [1:0] xcres_value_mod3;
-  wire [1:0] xcres_bcd_mod3;
-
-  rdq_res #(
-      .WIDTH (XCRES_VAL_W),
-      .SIGNED(0)
-  ) u_value (
-      .res_dec  (1'b0),
-      .res_value(xcres_d2b_value),
-      .res_out  (),
-      .res_mod3 (xcres_value_mod3)
-  );
-
-  rdq_res #(
-      .WIDTH (RDQ_WIN_W),
-      .SIGNED(0)
-  ) u_bcd (
-      .res_dec  (1'b1),
-      .res_value(xcres_bcd),
-      .res_out  (),
-      .res_mod3 (xcres_bcd_mod3)
-  );
+  wire [1:0] xcres_value_mod3 = mod3_tree({{(XCRES_TREE_W - XCRES_VAL_W) {1'b0}}, xcres_d2b_value});
+  wire [1:0] xcres_bcd_mod3 = mod3_tree({{(XCRES_TREE_W - RDQ_WIN_W) {1'b0}}, xcres_bcd});
 
   reg [1:0] xcres_result;
   reg [1:0] xcres_source;
