@@ -1476,7 +1476,7 @@ Flop                                        Bits   Check  Cycles held
 ``u_bmul.u_xcv.u_dec.u_xb2d.xb2d_rest``     110    BCVT   BD 28 to 37
 ==========================================  =====  =====  ===================
 
-These are 3,606 flops. A flip in one of the checks' own 305 flops can raise a
+These are 3,606 flops. A flip in one of the checks' own 321 flops can raise a
 bit, but as a single fault it cannot hide a datapath error. The 2,259 flops
 that are not covered are listed below.
 
@@ -1998,14 +1998,14 @@ Unit                               Residue  Parity  Checks  Neither  Total
 ``rdq_iss``                              0   3,438     241    6,806  10,485
 ``rdq_rf``                               0   5,544       0    1,297   6,841
 ``rdq_add``                            759       0     249      551   1,559
-``rdq_bmul``                         3,606       0     305    2,259   6,170
+``rdq_bmul``                         3,606       0     321    2,259   6,186
 ``rdq_dmul``                         3,782       0     263    2,881   6,926
 ``rdq_div``                          2,595       0     131    1,099   3,825
 ``rdq_unp`` (three instances)            0       0       0      879     879
 ``rdq_aln``                              0       0       0      908     908
 ``rdq_rnd``                              0       0       0      864     864
 ``rdq_rst_sync``                         0       0       0        2       2
-all                                 10,742   8,982   1,189   17,546  38,459
+all                                 10,742   8,982   1,205   17,546  38,475
 =================================  =======  ======  ======  =======  ======
 
 The operand unpack, the aligner, the rounder and the pack hold no check,

@@ -36,6 +36,8 @@ module rdq_bmul_xres (
   localparam integer XRES_LOW_W = 152;
   localparam integer XRES_HIGH_W = 102;
   localparam integer XRES_IDX_W = 5;
+  localparam integer XRES_SUM_W = 12;
+  localparam integer XRES_NIBBLES = 64;
 
   // The kept low part starts at product bit 262, so the bits that leave it
   // are counted from iteration 8, whose chunk holds product bits 9 to 0
@@ -309,7 +311,6 @@ module rdq_bmul_xres (
 
   wire [3:0] xres_low_r;
   wire [3:0] xres_high_r;
-  wire [3:0] xres_p_held_r;
   wire [3:0] xres_m_held_r;
 
   rdq_res #(
@@ -333,16 +334,6 @@ module rdq_bmul_xres (
   );
 
   rdq_res #(
-      .WIDTH (RDQ_XCV_P5_W),
-      .SIGNED(0)
-  ) u_p_held (
-      .res_dec  (1'b0),
-      .res_value(xres_p_held),
-      .res_out  (xres_p_held_r),
-      .res_mod3 ()
-  );
-
-  rdq_res #(
       .WIDTH (RDQ_BSIG_W),
       .SIGNED(0)
   ) u_m_held (
@@ -352,9 +343,38 @@ module rdq_bmul_xres (
       .res_mod3 ()
   );
 
+  // ---------------------------------------------------------------------------
+  // Held P, summed now and folded in stage 2
+  // ---------------------------------------------------------------------------
+  // P also drives every Booth row of the serial multiplier, so its flops
+  // carry a heavy load. Its exact nibble sum, which is P modulo 15 before
+  // the fold, is registered instead of the residue.
+  function automatic [XRES_SUM_W-1:0] nibble_sum;
+    input [4*XRES_NIBBLES-1:0] value;
+    reg [XRES_SUM_W*XRES_NIBBLES-1:0] node;
+    integer count;
+    integer nibble;
+    begin
+      for (nibble = 0; nibble < XRES_NIBBLES; nibble = nibble + 1) begin
+        node[XRES_SUM_W*nibble+:XRES_SUM_W] = {{(XRES_SUM_W - 4) {1'b0}}, value[4*nibble+:4]};
+      end
+      for (count = XRES_NIBBLES / 2; count >= 1; count = count / 2) begin
+        for (nibble = 0; nibble < count; nibble = nibble + 1) begin
+          node[XRES_SUM_W*nibble+:XRES_SUM_W] = node[XRES_SUM_W*(2*nibble)+:XRES_SUM_W] +
+              node[XRES_SUM_W*(2*nibble+1)+:XRES_SUM_W];
+        end
+      end
+      nibble_sum = node[XRES_SUM_W-1:0];
+    end
+  endfunction
+
+  wire [XRES_SUM_W-1:0] xres_p_held_sum = nibble_sum(
+      {{(4 * XRES_NIBBLES - RDQ_XCV_P5_W) {1'b0}}, xres_p_held}
+  );
+
   reg [3:0] xres_low_s2;
   reg [3:0] xres_high_s2;
-  reg [3:0] xres_p_held_s2;
+  reg [XRES_SUM_W-1:0] xres_p_held_s2;
   reg [3:0] xres_m_held_s2;
   reg xres_s2_live;
 
@@ -362,7 +382,7 @@ module rdq_bmul_xres (
     if (xres_s1_live) begin
       xres_low_s2    <= xres_low_r;
       xres_high_s2   <= xres_high_r;
-      xres_p_held_s2 <= xres_p_held_r;
+      xres_p_held_s2 <= xres_p_held_sum;
       xres_m_held_s2 <= xres_m_held_r;
     end
   end
@@ -380,23 +400,36 @@ module rdq_bmul_xres (
   // ===========================================================================
   // S = F x P and the product is M x S. The kept low part starts at bit
   // 262 and the high part at bit 414, both 4 modulo 15.
-  wire [3:0] xres_s_pred;
-  wire [3:0] xres_pred;
+  wire [3:0] xres_s_pred_next;
+  wire [3:0] xres_pred_next;
   wire [3:0] xres_check_r;
+  wire [3:0] xres_p_held_r;
 
   rdq_res_mul u_s_pred (
       .res_dec(1'b0),
       .res_a  (xres_f_cap),
       .res_b  (xres_p_cap),
-      .res_out(xres_s_pred)
+      .res_out(xres_s_pred_next)
   );
 
   rdq_res_mul u_pred (
       .res_dec(1'b0),
       .res_a  (xres_m_cap),
-      .res_b  (xres_s_pred),
-      .res_out(xres_pred)
+      .res_b  (xres_s_pred_next),
+      .res_out(xres_pred_next)
   );
+
+  // The predictions are registered every cycle, which keeps both
+  // multiplies out of the compare cycle. The captures are loaded in the
+  // table cycle and with the multiplicand, both well ahead of stage 2, and
+  // the next operation loads them no earlier than the hand-over cycle.
+  reg [3:0] xres_s_pred;
+  reg [3:0] xres_pred;
+
+  always @(posedge clk) begin
+    xres_s_pred <= xres_s_pred_next;
+    xres_pred   <= xres_pred_next;
+  end
 
   rdq_res #(
       .WIDTH (16),
@@ -415,10 +448,20 @@ module rdq_bmul_xres (
       .res_mod3()
   );
 
+  rdq_res #(
+      .WIDTH (XRES_SUM_W),
+      .SIGNED(0)
+  ) u_p_held (
+      .res_dec  (1'b0),
+      .res_value(xres_p_held_s2),
+      .res_out  (xres_p_held_r),
+      .res_mod3 ()
+  );
+
   wire xres_bad_product = xres_check_r != 4'd0;
   wire xres_bad_s = xres_s_read != xres_s_pred;
   wire xres_bad_f = xres_f_read != xres_f_cap;
-  wire xres_bad_p = xres_p_held_s2 != xres_p_cap;
+  wire xres_bad_p = xres_p_held_r != xres_p_cap;
   wire xres_bad_m = xres_m_held_s2 != xres_m_cap;
 
   // The result waits for the hand-over, which a flush can still cancel
