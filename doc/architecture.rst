@@ -275,7 +275,9 @@ the selection thresholds. It is a radix-10 digit recurrence with the digit
 set -9 to 9 and a remainder held as a BCD digit and a carry bit per digit, so
 no carry ripples in an iteration. Each digit is selected by comparing an
 estimate of ten times the remainder, taken from its four leading digits,
-with 17 thresholds fixed per divide. The quotient is converted on the fly as
+with 17 thresholds fixed per divide. The estimate is kept in BCD once its
+carries are resolved, and the thresholds are held in BCD as well, so no
+compare needs a conversion to binary. The quotient is converted on the fly as
 Q and Q - 1. A zero remainder marks an exact quotient, whose trailing zeros
 are removed toward the preferred exponent. ``rdq_bdiv`` is radix-4 SRT with
 one selection table for divide and square root, indexed by an 8-bit estimate
@@ -338,7 +340,8 @@ tenths from its four leading digits and carries, with thresholds from the
 four leading digits of 2S, lead = floor(200 S). The digit is at least k when
 20 est >= (2k - 1) lead + c_k, with c_k = 10 (2k^2 - 2k + 1) for k >= 1 in
 the first step and 0 otherwise. The estimate is low by less than 0.1112 in
-units of 10W.
+units of 10W. The products (2k - 1) lead are formed in BCD, each as the sum
+of two carry-free multiples of lead, and compared with 20 est in BCD.
 
 With u_j = 10^-j, the remainder stays in -2S + u_j < W[j] < 2S + u_j, so
 abs(sqrt(x) - S[j]) < u_j. Digit k keeps this bound when L_k < 10 W[j] < U_k,
@@ -1942,14 +1945,14 @@ During the steps ``ddiv_quo_it`` and ``ddiv_quom_it`` (and ``bdiv_q`` and
 ``bdiv_qm``) replace each other on a negative or zero digit, so a flip there
 can be overwritten before it reaches the result, and it is then harmless.
 After the last step only the selected register reaches the result and the
-check. The checks hold 131 flops of their own. The 1,099 flops that no residue
+check. The checks hold 131 flops of their own. The 1,176 flops that no residue
 covers are listed below. The hand-over bundle is covered by the adder's check
 once it enters E4.
 
 ==========================================================================  ====  ==================
 Flops below ``u_div``                                                       Bits  Kind
 ==========================================================================  ====  ==================
-``u_ddiv.ddiv_thr_pos_it``, ``ddiv_thr_neg_it``                             204   digit selection
+``u_ddiv.ddiv_thr_pos_it``, ``ddiv_thr_neg_it``                             281   digit selection
 ``u_ddiv.ddiv_busy``, ``ddiv_d128``, ``ddiv_sqrt``, ``ddiv_count``          9     control
 ``u_ddiv`` E3 registers other than ``ddiv_norm0_e3`` and ``ddiv_norm1_e3``  182   exponent, special
 ``u_ddiv.ddiv_exp_it``                                                      16    exponent
@@ -2000,12 +2003,12 @@ Unit                               Residue  Parity  Checks  Neither  Total
 ``rdq_add``                            759       0     249      551   1,559
 ``rdq_bmul``                         3,606       0     321    2,259   6,186
 ``rdq_dmul``                         3,782       0     263    2,881   6,926
-``rdq_div``                          2,595       0     131    1,099   3,825
+``rdq_div``                          2,595       0     131    1,176   3,902
 ``rdq_unp`` (three instances)            0       0       0      879     879
 ``rdq_aln``                              0       0       0      908     908
 ``rdq_rnd``                              0       0       0      864     864
 ``rdq_rst_sync``                         0       0       0        2       2
-all                                 10,742   8,982   1,205   17,546  38,475
+all                                 10,742   8,982   1,205   17,623  38,552
 =================================  =======  ======  ======  =======  ======
 
 The operand unpack, the aligner, the rounder and the pack hold no check,

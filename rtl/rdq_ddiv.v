@@ -46,8 +46,9 @@ module rdq_ddiv (
   localparam integer MDIG = RDQ_DIG34 + 1;
   localparam integer MW = 4 * MDIG;
   localparam integer NMULT = 9;
-  localparam integer THR_W = 12;
-  localparam integer EST_W = 15;
+  localparam integer EST_W = 16;
+  localparam integer THR_W = EST_W + 1;
+  localparam integer EST_BIN_W = 15;
   localparam integer TZ_W = 6;
   localparam integer WIDE_W = RDQ_EXP_W + 1;
 
@@ -314,7 +315,7 @@ module rdq_ddiv (
   // ===========================================================================
   wire [NMULT*MW-1:0] ddiv_mult_e3;
   wire [NMULT*THR_W-1:0] ddiv_thr_pos_e3;
-  wire [(NMULT-1)*THR_W-1:0] ddiv_thr_neg_e3;
+  wire [(NMULT-1)*EST_W-1:0] ddiv_thr_neg_e3;
 
   rdq_ddiv_mult u_mult (
       .mult_div    (ddiv_norm1_e3),
@@ -376,7 +377,7 @@ module rdq_ddiv (
 
   reg [NMULT*MW-1:0] ddiv_mult_it;
   reg [NMULT*THR_W-1:0] ddiv_thr_pos_it;
-  reg [(NMULT-1)*THR_W-1:0] ddiv_thr_neg_it;
+  reg [(NMULT-1)*EST_W-1:0] ddiv_thr_neg_it;
   reg [RDQ_EXP_W-1:0] ddiv_exp_it;
 
   always @(posedge clk) begin
@@ -400,7 +401,11 @@ module rdq_ddiv (
   wire [RDIG-1:1] ddiv_rem_car_next;
   wire [RDQ_WIN_W-1:0] ddiv_quo_next;
   wire [RDQ_WIN_W-1:0] ddiv_quom_next;
-  wire [EST_W-1:0] ddiv_est;
+  // The binary estimate has no reader but the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [EST_BIN_W-1:0] ddiv_est;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [EST_W-1:0] ddiv_est_bcd;
   wire ddiv_quo_neg;
 
   rdq_ddiv_iter u_iter (
@@ -416,6 +421,7 @@ module rdq_ddiv (
       .iter_quo_next    (ddiv_quo_next),
       .iter_quom_next   (ddiv_quom_next),
       .iter_estimate    (ddiv_est),
+      .iter_est_bcd     (ddiv_est_bcd),
       .iter_digit_neg   (ddiv_quo_neg)
   );
 
@@ -432,7 +438,7 @@ module rdq_ddiv (
   rdq_ddiv_root u_root (
       .root_rem_dig     (ddiv_rem_dig_it[RW-5:0]),
       .root_rem_car     (ddiv_rem_car_it[RDIG-2:1]),
-      .root_est         (ddiv_est),
+      .root_est         (ddiv_est_bcd),
       .root_s           (ddiv_quo_it),
       .root_sm          (ddiv_quom_it),
       .root_count       (ddiv_count),

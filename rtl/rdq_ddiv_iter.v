@@ -14,6 +14,7 @@ module rdq_ddiv_iter (
     iter_quo_next,
     iter_quom_next,
     iter_estimate,
+    iter_est_bcd,
     iter_digit_neg
 );
 
@@ -22,8 +23,12 @@ module rdq_ddiv_iter (
   localparam integer MDIG = 35;
   localparam integer MW = 4 * MDIG;
   localparam integer NMULT = 9;
-  localparam integer THR_W = 12;
-  localparam integer EST_W = 15;
+  localparam integer EST_DIG = 4;
+  localparam integer EST_LOW = 32;
+  localparam integer EST_W = 4 * EST_DIG;
+  localparam integer THR_W = EST_W + 1;
+  localparam integer BIN_W = 15;
+  localparam [EST_W-1:0] EST_MINUS_TWO = 16'h9998;
   localparam integer QDIG = 36;
   localparam integer QW = 4 * QDIG;
 
@@ -31,14 +36,15 @@ module rdq_ddiv_iter (
   input wire [RDIG-2:1] iter_rem_car;
   input wire [NMULT*MW-1:0] iter_mult;
   input wire [NMULT*THR_W-1:0] iter_thr_pos;
-  input wire [(NMULT-1)*THR_W-1:0] iter_thr_neg;
+  input wire [(NMULT-1)*EST_W-1:0] iter_thr_neg;
   input wire [QW-5:0] iter_quo;
   input wire [QW-5:0] iter_quom;
   output wire [RW-1:0] iter_rem_dig_next;
   output wire [RDIG-1:1] iter_rem_car_next;
   output wire [QW-1:0] iter_quo_next;
   output wire [QW-1:0] iter_quom_next;
-  output wire [EST_W-1:0] iter_estimate;
+  output wire [BIN_W-1:0] iter_estimate;
+  output wire [EST_W-1:0] iter_est_bcd;
   output wire iter_digit_neg;
 
   // ---------------------------------------------------------------------------
@@ -47,48 +53,62 @@ module rdq_ddiv_iter (
   // Digit i of the remainder has weight 10^(i-34). The estimate is ten times
   // the remainder in tenths, from digits and carries 35 to 32, modulo 10^4.
   // What it leaves out is below 0.12, and the true value lies in (-100, 100),
-  // so a sum of 5000 or more stands for a negative value.
-  wire [3:0] iter_e3 = iter_rem_dig[4*35+:4];
-  wire [3:0] iter_e2 = iter_rem_dig[4*34+:4];
-  wire [3:0] iter_e1 = iter_rem_dig[4*33+:4];
-  wire [3:0] iter_e0 = iter_rem_dig[4*32+:4];
+  // so an estimate of 5000 or more stands for a negative value.
+  // The carries are resolved here and the estimate stays in BCD, so the
+  // comparisons need no conversion to binary.
+  wire [  EST_W-1:0] iter_est;
+  wire [EST_DIG-1:0] iter_est_car;
 
-  wire [13:0] iter_est_sum = ({10'd0, iter_e3} + {13'd0, iter_rem_car[35]}) * 14'd1000 +
-      ({10'd0, iter_e2} + {13'd0, iter_rem_car[34]}) * 14'd100 +
-      ({10'd0, iter_e1} + {13'd0, iter_rem_car[33]}) * 14'd10 +
-      {10'd0, iter_e0} + {13'd0, iter_rem_car[32]};
-  wire iter_est_wrap = iter_est_sum >= 14'd5000;
-  wire signed [EST_W-1:0] iter_est = iter_est_wrap ? $signed(
-      {1'b0, iter_est_sum}
-  ) - $signed(
-      15'd10000
-  ) : $signed(
-      {1'b0, iter_est_sum}
-  );
+  assign iter_est_car[0] = 1'b0;
 
-  assign iter_estimate = iter_est;
+  genvar k;
+  generate
+    for (k = 0; k < EST_DIG; k = k + 1) begin : g_est
+      wire [3:0] digit = iter_rem_dig[4*(EST_LOW+k)+:4];
+      wire [4:0] total = {1'b0, digit} + {4'd0, iter_rem_car[EST_LOW+k]} + {4'd0, iter_est_car[k]};
+      wire wrap = total >= 5'd10;
+      wire [3:0] fixed = total[3:0] - 4'd10;
+      assign iter_est[4*k+:4] = wrap ? fixed : total[3:0];
+      if (k < EST_DIG - 1) begin : g_car
+        assign iter_est_car[k+1] = wrap;
+      end
+    end
+  endgenerate
+
+  wire iter_est_neg = iter_est[EST_W-1-:4] >= 4'd5;
+
+  assign iter_est_bcd = iter_est;
+
+  // The same estimate as a signed binary number, for the bound checker
+  wire [13:0] iter_est_sum = ({10'd0, iter_rem_dig[4*35+:4]} + {13'd0, iter_rem_car[35]}) *
+      14'd1000 + ({10'd0, iter_rem_dig[4*34+:4]} + {13'd0, iter_rem_car[34]}) * 14'd100 +
+      ({10'd0, iter_rem_dig[4*33+:4]} + {13'd0, iter_rem_car[33]}) * 14'd10 +
+      {10'd0, iter_rem_dig[4*32+:4]} + {13'd0, iter_rem_car[32]};
+
+  assign iter_estimate = (iter_est_sum >= 14'd5000) ? {1'b0, iter_est_sum} - 15'd10000 :
+      {1'b0, iter_est_sum};
 
   // ---------------------------------------------------------------------------
   // Digit selection
   // ---------------------------------------------------------------------------
   // The digit set is -9 to 9. ge_pos[k] says q >= k and ge_neg[k] says
-  // q >= -k, so the comparisons form a thermometer code.
+  // q >= -k, so the comparisons form a thermometer code. A threshold holds
+  // its value modulo 10^4 in BCD below its sign. A non-negative estimate
+  // meets every negative threshold, a negative one no positive threshold,
+  // and within one sign the BCD codes compare as plain numbers.
   wire [NMULT:1] iter_ge_pos;
   wire [NMULT-1:1] iter_ge_neg;
-  wire iter_ge_zero = iter_est >= -15'sd2;
+  wire iter_ge_zero = ~iter_est_neg | (iter_est >= EST_MINUS_TWO);
 
-  genvar k;
   generate
     for (k = 1; k <= NMULT; k = k + 1) begin : g_cmp
-      wire signed [EST_W-1:0] thr_pos = {
-        {(EST_W - THR_W) {iter_thr_pos[k*THR_W-1]}}, iter_thr_pos[(k-1)*THR_W+:THR_W]
-      };
-      assign iter_ge_pos[k] = iter_est >= thr_pos;
+      wire [THR_W-1:0] thr_pos = iter_thr_pos[(k-1)*THR_W+:THR_W];
+      wire thr_pos_neg = thr_pos[THR_W-1];
+      wire pos_reach = iter_est >= thr_pos[EST_W-1:0];
+      assign iter_ge_pos[k] = iter_est_neg ? thr_pos_neg & pos_reach : thr_pos_neg | pos_reach;
       if (k < NMULT) begin : g_neg
-        wire signed [EST_W-1:0] thr_neg = {
-          {(EST_W - THR_W) {iter_thr_neg[k*THR_W-1]}}, iter_thr_neg[(k-1)*THR_W+:THR_W]
-        };
-        assign iter_ge_neg[k] = iter_est >= thr_neg;
+        wire [EST_W-1:0] thr_neg = iter_thr_neg[(k-1)*EST_W+:EST_W];
+        assign iter_ge_neg[k] = ~iter_est_neg | (iter_est >= thr_neg);
       end
     end
   endgenerate

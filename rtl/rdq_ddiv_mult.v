@@ -12,12 +12,13 @@ module rdq_ddiv_mult (
   localparam integer MDIG = DIG + 1;
   localparam integer MW = 4 * MDIG;
   localparam integer NMULT = 9;
-  localparam integer THR_W = 12;
+  localparam integer EST_W = 16;
+  localparam integer THR_W = EST_W + 1;
 
   input wire [4*DIG-1:0] mult_div;
   output wire [NMULT*MW-1:0] mult_all;
   output wire [NMULT*THR_W-1:0] mult_thr_pos;
-  output wire [(NMULT-1)*THR_W-1:0] mult_thr_neg;
+  output wire [(NMULT-1)*EST_W-1:0] mult_thr_neg;
 
   // ---------------------------------------------------------------------------
   // Digit-local multiples
@@ -110,15 +111,43 @@ module rdq_ddiv_mult (
   // for +k and -t - 3 for -k. The divisor lies in [1, 10) and the remainder
   // estimate is low by less than 0.2, which leaves both bounds of every
   // selection interval met with room to spare.
+  // Both are kept in BCD modulo 10^4, as the estimate is. t - 2 carries its
+  // sign above the digits, and -t - 3 is 9997 - t, formed as the nines'
+  // complement of t less two.
+  function automatic [EST_W:0] minus_two_bcd;
+    input [EST_W-1:0] value;
+    integer i;
+    reg [3:0] digit;
+    reg [3:0] take;
+    reg borrow;
+    begin
+      borrow = 1'b0;
+      for (i = 0; i < EST_W / 4; i = i + 1) begin
+        digit = value[4*i+:4];
+        take  = (i == 0) ? 4'd2 : {3'd0, borrow};
+        if (digit < take) begin
+          minus_two_bcd[4*i+:4] = digit + 4'd10 - take;
+          borrow = 1'b1;
+        end else begin
+          minus_two_bcd[4*i+:4] = digit - take;
+          borrow = 1'b0;
+        end
+      end
+      minus_two_bcd[EST_W] = borrow;
+    end
+  endfunction
+
   genvar k;
   generate
     for (k = 1; k <= NMULT; k = k + 1) begin : g_thr
-      wire [11:0] top = mult_all[k*MW-1-:12];
-      wire [THR_W-1:0] tenths = {8'd0, top[11:8]} * 12'd100 + {8'd0, top[7:4]} * 12'd10 +
-          {8'd0, top[3:0]};
-      assign mult_thr_pos[(k-1)*THR_W+:THR_W] = tenths - 12'd2;
+      wire [11:0] tenths = mult_all[k*MW-1-:12];
+      assign mult_thr_pos[(k-1)*THR_W+:THR_W] = minus_two_bcd({4'd0, tenths});
       if (k < NMULT) begin : g_neg
-        assign mult_thr_neg[(k-1)*THR_W+:THR_W] = 12'd0 - tenths - 12'd3;
+        wire [EST_W-1:0] nines = {4'd9, 12'h999 - tenths};
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [  EST_W:0] below = minus_two_bcd(nines);
+        /* verilator lint_on UNUSEDSIGNAL */
+        assign mult_thr_neg[(k-1)*EST_W+:EST_W] = below[EST_W-1:0];
       end
     end
   endgenerate

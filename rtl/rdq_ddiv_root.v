@@ -22,9 +22,8 @@ module rdq_ddiv_root (
   localparam integer QDIG = 36;
   localparam integer QW = 4 * QDIG;
   localparam integer NMULT = 9;
-  localparam integer EST_W = 15;
-  localparam integer CMP_W = 18;
-  localparam integer LEAD_W = 11;
+  localparam integer EST_W = 16;
+  localparam integer LEAD_W = 20;
   localparam integer CNT_W = 6;
 
   // Remainder digit of the units place, window digit of the root's units
@@ -130,29 +129,103 @@ module rdq_ddiv_root (
   wire [3:0] root_lead1 = root_two_s[4*(UNIT-1)+:4];
   wire [3:0] root_lead0 = root_two_s[4*(UNIT-2)+:4];
 
-  wire [LEAD_W-1:0] root_lead = {7'd0, root_lead3} * 11'd1000 + {7'd0, root_lead2} * 11'd100 +
-      {7'd0, root_lead1} * 11'd10 + {7'd0, root_lead0};
-  wire [CMP_W-1:0] root_lead_w = {{(CMP_W - LEAD_W) {1'b0}}, root_lead};
+  wire [LEAD_W-1:0] root_lead = {4'd0, root_lead3, root_lead2, root_lead1, root_lead0};
 
-  wire [CMP_W-1:0] root_est_w = {{(CMP_W - EST_W) {root_est[EST_W-1]}}, root_est};
-  wire signed [CMP_W-1:0] root_est20 = (root_est_w << 4) + (root_est_w << 2);
+  // BCD doubling and times five, each digit from itself and the one below
+  function automatic [LEAD_W-1:0] double_lead;
+    input [LEAD_W-1:0] value;
+    integer d;
+    reg [4:0] twice;
+    reg carry;
+    begin
+      carry = 1'b0;
+      for (d = 0; d < LEAD_W / 4; d = d + 1) begin
+        twice = {value[4*d+:4], 1'b0};
+        if (twice >= 5'd10) begin
+          double_lead[4*d+:4] = twice[3:0] - 4'd10 + {3'd0, carry};
+          carry = 1'b1;
+        end else begin
+          double_lead[4*d+:4] = twice[3:0] + {3'd0, carry};
+          carry = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  function automatic [LEAD_W-1:0] five_lead;
+    input [LEAD_W-1:0] value;
+    integer d;
+    reg [2:0] half_below;
+    begin
+      for (d = 0; d < LEAD_W / 4; d = d + 1) begin
+        half_below = (d == 0) ? 3'd0 : value[4*d-3+:3];
+        five_lead[4*d+:4] = (value[4*d] ? 4'd5 : 4'd0) + {1'b0, half_below};
+      end
+    end
+  endfunction
+
+  // Multiples of lead by code 0 to 6: 0, 1, 2, 5, 8, 10 and 16
+  wire [LEAD_W-1:0] root_lead2x = double_lead(root_lead);
+  wire [LEAD_W-1:0] root_lead4x = double_lead(root_lead2x);
+  wire [LEAD_W-1:0] root_lead8x = double_lead(root_lead4x);
+  wire [LEAD_W-1:0] root_lead16x = double_lead(root_lead8x);
+  wire [LEAD_W-1:0] root_lead5x = five_lead(root_lead);
+  wire [LEAD_W-1:0] root_lead10x = {root_lead[LEAD_W-5:0], 4'd0};
+  wire [7*LEAD_W-1:0] root_lead_all = {
+    root_lead16x, root_lead10x, root_lead8x, root_lead5x, root_lead2x, root_lead, {LEAD_W{1'b0}}
+  };
+
+  // The estimate in BCD, 20 est for one below 5000 and 2 (9999 - est) + 1
+  // for one above
+  wire root_est_neg = root_est[EST_W-1-:4] >= 4'd5;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LEAD_W-1:0] root_est2x = double_lead({4'd0, root_est});
+  wire [LEAD_W-1:0] root_nines2x = double_lead({4'd0, 16'h9999 - root_est});
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [LEAD_W-1:0] root_est20 = {root_est2x[EST_W-1:0], 4'd0};
+  wire [EST_W-1:0] root_nines_odd = {root_nines2x[EST_W-1:1], 1'b1};
+
+  // (2k - 1) lead is the sum of the two multiples coded in PART_A and
+  // PART_B. Against a negative estimate, 20 est >= -(2k - 1) lead holds
+  // exactly when floor((2k - 1) lead / 10) > 2 (9999 - est) + 1.
+  localparam [3*NMULT-1:0] PART_A = {3'd6, 3'd5, 3'd4, 3'd5, 3'd4, 3'd3, 3'd3, 3'd2, 3'd1};
+  localparam [3*NMULT-1:0] PART_B = {3'd1, 3'd3, 3'd3, 3'd1, 3'd1, 3'd2, 3'd0, 3'd1, 3'd0};
 
   // ge_pos[k] says s >= k and ge_neg[n] says s >= -n
-  wire [NMULT:1] root_ge_pos;
+  wire [  NMULT:1] root_ge_pos;
   wire [NMULT-1:0] root_ge_neg;
 
   genvar k;
   generate
     for (k = 1; k <= NMULT; k = k + 1) begin : g_cmp
-      localparam integer ODD_VALUE = 2 * k - 1;
       localparam integer FIRST_VALUE = 10 * (2 * k * k - 2 * k + 1);
-      localparam [CMP_W-1:0] ODD = ODD_VALUE[CMP_W-1:0];
-      localparam [CMP_W-1:0] FIRST = FIRST_VALUE[CMP_W-1:0];
-      wire [CMP_W-1:0] times = root_lead_w * ODD;
-      wire signed [CMP_W-1:0] thr_pos = times + (root_first ? FIRST : {CMP_W{1'b0}});
-      wire signed [CMP_W-1:0] thr_neg = {CMP_W{1'b0}} - times;
-      assign root_ge_pos[k]   = root_est20 >= thr_pos;
-      assign root_ge_neg[k-1] = root_est20 >= thr_neg;
+      localparam integer FIRST_BCD = (FIRST_VALUE / 1000) * 4096 +
+          (FIRST_VALUE / 100 % 10) * 256 + (FIRST_VALUE / 10 % 10) * 16 + FIRST_VALUE % 10;
+      localparam [LEAD_W-1:0] FIRST = FIRST_BCD[LEAD_W-1:0];
+      localparam [2:0] CODE_A = PART_A[3*(k-1)+:3];
+      localparam [2:0] CODE_B = PART_B[3*(k-1)+:3];
+      wire [LEAD_W-1:0] times;
+      wire [LEAD_W-1:0] times_first;
+
+      rdq_ddiv_cpa #(
+          .DIGITS(LEAD_W / 4)
+      ) u_times (
+          .cpa_a  (root_lead_all[CODE_A*LEAD_W+:LEAD_W]),
+          .cpa_b  (root_lead_all[CODE_B*LEAD_W+:LEAD_W]),
+          .cpa_sum(times)
+      );
+
+      rdq_ddiv_cpa #(
+          .DIGITS(LEAD_W / 4)
+      ) u_first (
+          .cpa_a  (times),
+          .cpa_b  (FIRST),
+          .cpa_sum(times_first)
+      );
+
+      wire [LEAD_W-1:0] thr_pos = root_first ? times_first : times;
+      assign root_ge_pos[k]   = ~root_est_neg & (root_est20 >= thr_pos);
+      assign root_ge_neg[k-1] = ~root_est_neg | (times[LEAD_W-1:4] > root_nines_odd);
     end
   endgenerate
 
