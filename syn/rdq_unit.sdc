@@ -244,6 +244,11 @@ set port_budgets {
         "completion buffer early-commit state"
     rdq_div out {logic 1950} {div_chk_e6}
         "arrival of 300 ps assumed by the issue unit for eng_chk_e6"
+
+    rdq_top in  {block}      {issue_* retire_ready trap_ack mreq_ready mrsp_*}
+        "host and memory interfaces of the block"
+    rdq_top out {block}      {issue_ready retire_* mreq_*}
+        "host and memory interfaces of the block"
 }
 
 # Parts of rdq_iss, rdq_bmul, rdq_dmul and rdq_div, which are placed and
@@ -964,10 +969,16 @@ foreach {row_unit direction kind patterns reason} $port_budgets {
     }
 }
 
-# Every port but the clock needs a budget.
+# Every port but the clock needs a budget. The reset of rdq_top is left
+# without one, as in rdq_top.sdc, because it enters the two-flop
+# synchronizer and its arrival is not timed.
+set unbudgeted {clk}
+if {$unit eq "rdq_top"} {
+    lappend unbudgeted rst_n
+}
 foreach port [concat [all_inputs] [all_outputs]] {
     set name [get_name $port]
-    if {$name ne "clk" && [lsearch -exact $budgeted $name] < 0} {
+    if {[lsearch -exact $unbudgeted $name] < 0 && [lsearch -exact $budgeted $name] < 0} {
         error "port $name of $unit has no budget"
     }
 }
@@ -976,7 +987,8 @@ foreach port [concat [all_inputs] [all_outputs]] {
 # Reset
 # ----------------------------------------------------------------------------
 # Reset recovery and removal are not timed until the reset net is buffered
-# in placement, where a hook of the layout takes this exception off.
+# in placement, where a hook of the layout takes this exception off. The
+# reset of rdq_top stays untimed after that, as it has no input delay.
 if {[llength [get_ports -quiet rst_n]] > 0} {
     set_false_path -from [get_ports rst_n]
 }
