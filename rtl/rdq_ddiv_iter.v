@@ -56,26 +56,52 @@ module rdq_ddiv_iter (
   // so an estimate of 5000 or more stands for a negative value.
   // The carries are resolved here and the estimate stays in BCD, so the
   // comparisons need no conversion to binary.
+  // The window carries come from a lookahead over digit generate and
+  // propagate, and each digit and the sign are formed for both carries in
+  // and picked by them, because a ripple through the window is too deep in
+  // front of the comparisons.
   wire [  EST_W-1:0] iter_est;
+  wire [EST_DIG-2:0] iter_est_gen;
+  wire [EST_DIG-2:1] iter_est_prop;
+  wire [  EST_W-1:0] iter_est_flat;
+  wire [  EST_W-1:0] iter_est_up;
   wire [EST_DIG-1:0] iter_est_car;
-
-  assign iter_est_car[0] = 1'b0;
 
   genvar k;
   generate
     for (k = 0; k < EST_DIG; k = k + 1) begin : g_est
       wire [3:0] digit = iter_rem_dig[4*(EST_LOW+k)+:4];
-      wire [4:0] total = {1'b0, digit} + {4'd0, iter_rem_car[EST_LOW+k]} + {4'd0, iter_est_car[k]};
-      wire wrap = total >= 5'd10;
+      wire [4:0] total = {1'b0, digit} + {4'd0, iter_rem_car[EST_LOW+k]};
+      wire [4:0] total_up = total + 5'd1;
       wire [3:0] fixed = total[3:0] - 4'd10;
-      assign iter_est[4*k+:4] = wrap ? fixed : total[3:0];
-      if (k < EST_DIG - 1) begin : g_car
-        assign iter_est_car[k+1] = wrap;
+      wire [3:0] fixed_up = total_up[3:0] - 4'd10;
+      assign iter_est_flat[4*k+:4] = (total >= 5'd10) ? fixed : total[3:0];
+      if (k < EST_DIG - 1) begin : g_gen
+        assign iter_est_gen[k] = total >= 5'd10;
       end
+      if (k > 0 && k < EST_DIG - 1) begin : g_prop
+        assign iter_est_prop[k] = total == 5'd9;
+      end
+      assign iter_est_up[4*k+:4] = (total_up >= 5'd10) ? fixed_up : total_up[3:0];
     end
   endgenerate
 
-  wire iter_est_neg = iter_est[EST_W-1-:4] >= 4'd5;
+  // Window carries
+  assign iter_est_car[0] = 1'b0;
+  assign iter_est_car[1] = iter_est_gen[0];
+  assign iter_est_car[2] = iter_est_gen[1] | (iter_est_prop[1] & iter_est_gen[0]);
+  assign iter_est_car[3] = iter_est_gen[2] | (iter_est_prop[2] & iter_est_gen[1]) |
+      (iter_est_prop[2] & iter_est_prop[1] & iter_est_gen[0]);
+
+  generate
+    for (k = 0; k < EST_DIG; k = k + 1) begin : g_est_pick
+      assign iter_est[4*k+:4] = iter_est_car[k] ? iter_est_up[4*k+:4] : iter_est_flat[4*k+:4];
+    end
+  endgenerate
+
+  wire iter_est_neg_flat = iter_est_flat[EST_W-1-:4] >= 4'd5;
+  wire iter_est_neg_up = iter_est_up[EST_W-1-:4] >= 4'd5;
+  wire iter_est_neg = iter_est_car[EST_DIG-1] ? iter_est_neg_up : iter_est_neg_flat;
 
   assign iter_est_bcd = iter_est;
 
