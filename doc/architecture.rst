@@ -342,6 +342,9 @@ four leading digits of 2S, lead = floor(200 S). The digit is at least k when
 the first step and 0 otherwise. The estimate is low by less than 0.1112 in
 units of 10W. The products (2k - 1) lead are formed in BCD, each as the sum
 of two carry-free multiples of lead, and compared with 20 est in BCD.
+In the first step S is its first digit f alone, so lead = 200 f, and
+(2k - 1) lead + c_k is read from a table of f instead of being added after
+the multiples.
 
 With u_j = 10^-j, the remainder stays in -2S + u_j < W[j] < 2S + u_j, so
 abs(sqrt(x) - S[j]) < u_j. Digit k keeps this bound when L_k < 10 W[j] < U_k,

@@ -185,6 +185,23 @@ module rdq_ddiv_root (
   wire [LEAD_W-1:0] root_est20 = {root_est2x[EST_W-1:0], 4'd0};
   wire [EST_W-1:0] root_nines_odd = {root_nines2x[EST_W-1:1], 1'b1};
 
+  function automatic [LEAD_W-1:0] to_bcd;
+    input integer value;
+    integer d;
+    integer rest;
+    /* verilator lint_off UNUSEDSIGNAL */
+    integer digit;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      rest = value;
+      for (d = 0; d < LEAD_W / 4; d = d + 1) begin
+        digit = rest % 10;
+        to_bcd[4*d+:4] = digit[3:0];
+        rest = rest / 10;
+      end
+    end
+  endfunction
+
   // (2k - 1) lead is the sum of the two multiples coded in PART_A and
   // PART_B. Against a negative estimate, 20 est >= -(2k - 1) lead holds
   // exactly when floor((2k - 1) lead / 10) > 2 (9999 - est) + 1.
@@ -199,13 +216,9 @@ module rdq_ddiv_root (
   generate
     for (k = 1; k <= NMULT; k = k + 1) begin : g_cmp
       localparam integer FIRST_VALUE = 10 * (2 * k * k - 2 * k + 1);
-      localparam integer FIRST_BCD = (FIRST_VALUE / 1000) * 4096 +
-          (FIRST_VALUE / 100 % 10) * 256 + (FIRST_VALUE / 10 % 10) * 16 + FIRST_VALUE % 10;
-      localparam [LEAD_W-1:0] FIRST = FIRST_BCD[LEAD_W-1:0];
       localparam [2:0] CODE_A = PART_A[3*(k-1)+:3];
       localparam [2:0] CODE_B = PART_B[3*(k-1)+:3];
       wire [LEAD_W-1:0] times;
-      wire [LEAD_W-1:0] times_first;
 
       rdq_ddiv_cpa #(
           .DIGITS(LEAD_W / 4)
@@ -215,13 +228,20 @@ module rdq_ddiv_root (
           .cpa_sum(times)
       );
 
-      rdq_ddiv_cpa #(
-          .DIGITS(LEAD_W / 4)
-      ) u_first (
-          .cpa_a  (times),
-          .cpa_b  (FIRST),
-          .cpa_sum(times_first)
-      );
+      // S is its first digit alone in the first step, so lead is 200 times
+      // that digit, and the threshold of the first step is looked up from
+      // it instead of added after the multiples.
+      reg [LEAD_W-1:0] times_first;
+      integer f;
+
+      always @(*) begin
+        times_first = {LEAD_W{1'b0}};
+        for (f = 0; f < 10; f = f + 1) begin
+          if (root_s[QW-1-:4] == f[3:0]) begin
+            times_first = to_bcd((2 * k - 1) * 200 * f + FIRST_VALUE);
+          end
+        end
+      end
 
       wire [LEAD_W-1:0] thr_pos = root_first ? times_first : times;
       assign root_ge_pos[k]   = ~root_est_neg & (root_est20 >= thr_pos);
