@@ -70,10 +70,13 @@ module rdq_ddiv_res (
   // are taken in E2 from the unpacked coefficients, ahead of those
   // registers, so that a flip in the setup cycle differs from them. A digit
   // shift keeps a residue modulo 9, so the normalize shift needs no
-  // correction. The trees read the registers in the first tail cycle, for
-  // the compare, and the coefficients in every other cycle. The select is a
-  // flop set in the cycle before, because the tail decode in front of the
-  // 136-bit select and the tree does not fit one cycle. The first tail cycle
+  // correction. The compare takes the residues of the registers in the
+  // first tail cycle, and the references those of the coefficients in every
+  // other cycle. The select is a flop set in the cycle before, because the
+  // tail decode does not fit in front of it. Registers and coefficients
+  // have trees of their own and the select picks their residues, because
+  // the select spread over 272 inputs ahead of one tree does not fit one
+  // cycle either. The first tail cycle
   // always comes before the next operation's E2. The references move to the
   // held copies in the setup cycle, because the next operation's E2 can fall
   // in this one's E4, while the multiple compares still read the divisor
@@ -88,16 +91,18 @@ module rdq_ddiv_res (
     end
   end
 
-  wire [3:0] res_norm0_r;
-  wire [3:0] res_norm1_r;
+  wire [3:0] res_held0_r;
+  wire [3:0] res_held1_r;
+  wire [3:0] res_coef0_r;
+  wire [3:0] res_coef1_r;
 
   rdq_res #(
       .WIDTH (COEF_W),
       .SIGNED(0)
   ) u_norm0 (
       .res_dec  (1'b1),
-      .res_value(res_read_held ? res_norm0 : res_coef0_e2),
-      .res_out  (res_norm0_r),
+      .res_value(res_norm0),
+      .res_out  (res_held0_r),
       .res_mod3 ()
   );
 
@@ -106,13 +111,36 @@ module rdq_ddiv_res (
       .SIGNED(0)
   ) u_norm1 (
       .res_dec  (1'b1),
-      .res_value(res_read_held ? res_norm1 : res_coef1_e2),
-      .res_out  (res_norm1_r),
+      .res_value(res_norm1),
+      .res_out  (res_held1_r),
       .res_mod3 ()
   );
 
-  reg [3:0] res_ref0;
-  reg [3:0] res_ref1;
+  rdq_res #(
+      .WIDTH (COEF_W),
+      .SIGNED(0)
+  ) u_coef0 (
+      .res_dec  (1'b1),
+      .res_value(res_coef0_e2),
+      .res_out  (res_coef0_r),
+      .res_mod3 ()
+  );
+
+  rdq_res #(
+      .WIDTH (COEF_W),
+      .SIGNED(0)
+  ) u_coef1 (
+      .res_dec  (1'b1),
+      .res_value(res_coef1_e2),
+      .res_out  (res_coef1_r),
+      .res_mod3 ()
+  );
+
+  wire [3:0] res_norm0_r = res_read_held ? res_held0_r : res_coef0_r;
+  wire [3:0] res_norm1_r = res_read_held ? res_held1_r : res_coef1_r;
+
+  reg  [3:0] res_ref0;
+  reg  [3:0] res_ref1;
 
   always @(posedge clk) begin
     if (res_start_e2) begin
@@ -361,19 +389,16 @@ module rdq_ddiv_res (
   // quotient is also compared with the running sum of its digits, which
   // sees a quotient change that the relation hides when d, or 2q plus the
   // change for a root, is 0 modulo 9.
-  wire [3:0] res_qraw;
+  // The relation is compared as d q = x - r, or q q = x - r, so that the
+  // difference forms from flops beside the product instead of after it. An
+  // x above 8 fails as it did against a reduced sum.
+  wire [4:0] res_qraw_sum = {1'b0, res_quo_e4} + {4'd0, res_neg_e4};
+  wire [3:0] res_qraw = (res_qraw_sum >= 5'd9) ? res_qraw_sum[3:0] - 4'd9 : res_qraw_sum[3:0];
+  wire [4:0] res_diff = {1'b0, res_x_e4} + 5'd18 - {1'b0, res_rem_e4};
+  wire [4:0] res_want = (res_diff >= 5'd18) ? res_diff - 5'd18 :
+      (res_diff >= 5'd9) ? res_diff - 5'd9 : res_diff;
+  wire res_x_over = res_x_e4 >= 4'd9;
   wire [3:0] res_prod;
-  wire [3:0] res_sum;
-
-  rdq_res #(
-      .WIDTH (8),
-      .SIGNED(0)
-  ) u_qraw (
-      .res_dec  (1'b1),
-      .res_value({3'd0, res_neg_e4, res_quo_e4}),
-      .res_out  (res_qraw),
-      .res_mod3 ()
-  );
 
   rdq_res_mul u_prod (
       .res_dec(1'b1),
@@ -382,25 +407,16 @@ module rdq_ddiv_res (
       .res_out(res_prod)
   );
 
-  rdq_res #(
-      .WIDTH (8),
-      .SIGNED(0)
-  ) u_sum (
-      .res_dec  (1'b1),
-      .res_value({res_prod, res_rem_e4}),
-      .res_out  (res_sum),
-      .res_mod3 ()
-  );
-
-  wire res_bad_e4 = res_held_bad_e4 | (res_sum != res_x_e4) | (res_qraw != res_run);
+  wire res_bad_e4 = res_held_bad_e4 | res_x_over | ({1'b0, res_prod} != res_want) |
+      (res_qraw != res_run);
 
   // ===========================================================================
   // E5 and E6
   // ===========================================================================
   // The compares of the second and third multiple groups come in E4 and E5
-  reg  res_bad_e5;
-  reg  res_live_e5;
-  reg  res_sqrt_e5;
+  reg res_bad_e5;
+  reg res_live_e5;
+  reg res_sqrt_e5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
