@@ -501,9 +501,11 @@ module rdq_bdiv (
       .res_judge    (~bdiv_spec & ~bdiv_zero),
       .res_sqrt     (bdiv_sqrt),
       .res_d        (bdiv_d),
-      .res_rem      (bdiv_rem),
+      .res_ws       (bdiv_ws),
+      .res_wc       (bdiv_wc),
       .res_rem_neg  (bdiv_rem_neg),
-      .res_quot     (bdiv_quot),
+      .res_q        (bdiv_q[BDIV_FRAC-1:0]),
+      .res_qm       (bdiv_qm[BDIV_FRAC-1:0]),
       .res_chk_e6   (bdiv_chk_e6)
   );
 

@@ -21,9 +21,11 @@ module rdq_bdiv_res (
     res_judge,
     res_sqrt,
     res_d,
-    res_rem,
+    res_ws,
+    res_wc,
     res_rem_neg,
-    res_quot,
+    res_q,
+    res_qm,
     res_chk_e6
 );
 
@@ -50,9 +52,11 @@ module rdq_bdiv_res (
   input wire res_judge;
   input wire res_sqrt;
   input wire [W-1:0] res_d;
-  input wire [W-1:0] res_rem;
+  input wire [W-1:0] res_ws;
+  input wire [W-1:0] res_wc;
   input wire res_rem_neg;
-  input wire [FRAC-1:0] res_quot;
+  input wire [FRAC-1:0] res_q;
+  input wire [FRAC-1:0] res_qm;
   output reg res_chk_e6;
 
   // ===========================================================================
@@ -186,32 +190,70 @@ module rdq_bdiv_res (
   // ===========================================================================
   // Tail: remainder and quotient
   // ===========================================================================
-  // The resolved remainder is a 118-bit two's complement word. Its top bit
-  // weighs -2^117, and 2^118 is 4 modulo 15, which the signed generator
-  // takes into account.
-  wire [3:0] res_rem_r;
-  wire [3:0] res_quot_r;
+  // The resolved remainder ws + wc is a 118-bit two's complement word. Its
+  // top bit weighs -2^117, which is 11 modulo 15, and the carry out of the
+  // sum, 2^118, is 11 as well. Its residue is taken from those of ws and wc
+  // and the two top bits, and the quotient's from those of Q and QM, so
+  // that the trees run from the registers beside the carry chain that
+  // gives the sign instead of after it.
+  wire [3:0] res_ws_r;
+  wire [3:0] res_wc_r;
+  wire [3:0] res_q_r;
+  wire [3:0] res_qm_r;
   wire [3:0] res_x_r;
 
   rdq_res #(
       .WIDTH (W),
-      .SIGNED(1)
-  ) u_rem (
+      .SIGNED(0)
+  ) u_ws (
       .res_dec  (1'b0),
-      .res_value(res_rem),
-      .res_out  (res_rem_r),
+      .res_value(res_ws),
+      .res_out  (res_ws_r),
+      .res_mod3 ()
+  );
+
+  rdq_res #(
+      .WIDTH (W),
+      .SIGNED(0)
+  ) u_wc (
+      .res_dec  (1'b0),
+      .res_value(res_wc),
+      .res_out  (res_wc_r),
       .res_mod3 ()
   );
 
   rdq_res #(
       .WIDTH (FRAC),
       .SIGNED(0)
-  ) u_quot (
+  ) u_q (
       .res_dec  (1'b0),
-      .res_value(res_quot),
-      .res_out  (res_quot_r),
+      .res_value(res_q),
+      .res_out  (res_q_r),
       .res_mod3 ()
   );
+
+  rdq_res #(
+      .WIDTH (FRAC),
+      .SIGNED(0)
+  ) u_qm (
+      .res_dec  (1'b0),
+      .res_value(res_qm),
+      .res_out  (res_qm_r),
+      .res_mod3 ()
+  );
+
+  // Carry into and out of the top bit of ws + wc
+  wire res_top_in = res_rem_neg ^ res_ws[W-1] ^ res_wc[W-1];
+  wire res_top_out = (res_ws[W-1] & res_wc[W-1]) | (res_top_in & (res_ws[W-1] | res_wc[W-1]));
+  wire [5:0] res_rem_total = {2'd0, res_ws_r} + {2'd0, res_wc_r} + (res_rem_neg ? 6'd11 : 6'd0) +
+      (res_top_out ? 6'd11 : 6'd0);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [5:0] res_rem_mod = (res_rem_total >= 6'd45) ? res_rem_total - 6'd45 :
+      (res_rem_total >= 6'd30) ? res_rem_total - 6'd30 :
+      (res_rem_total >= 6'd15) ? res_rem_total - 6'd15 : res_rem_total;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [3:0] res_rem_r = res_rem_mod[3:0];
+  wire [3:0] res_quot_r = res_rem_neg ? res_qm_r : res_q_r;
 
   rdq_res_mul u_x (
       .res_dec(1'b0),
