@@ -422,12 +422,20 @@ non-zero digit.
 partial products and compresses them with three 3:2 counters and an 8:2
 counter into a 130-bit carry-save accumulator, after the section "DQE –
 Binary Multiplier" of "Decimal and Binary QP Precision Floating Point on
-IBM z13". The partial product signs are handled with the usual
-sign-extension constants, because the running sum would otherwise need 131
-bits. The 18 bits that leave the accumulator each cycle are resolved by a
-small adder into the low product part. E1 has already normalized subnormal
-significands, so the product lies in [1, 4) and seven iterations cover
-binary128. A new operation can start every 7 cycles.
+IBM z13". The accumulator pair and the negate units are first compressed
+by a 3:2 counter of their own, which joins the 8:2 counter at its second
+level, so the partial products pass five counter levels. The partial
+product signs are handled with the usual sign-extension constants, because
+the running sum would otherwise need 131 bits. The 18 bits that leave the
+accumulator each cycle are resolved by a small adder into the low product
+part. E1 has already normalized subnormal significands, so the product lies
+in [1, 4) and seven iterations cover binary128. A new operation can start
+every 7 cycles.
+
+The first iteration runs in E2 on an array of its own, which takes the
+unpacked operands directly. A second array runs iterations 1 to 6 and the
+radix conversions from flops of the unit only, so the E2 operand path does
+not reach the resolve adder of the last iteration.
 
 For FMA the addend is aligned during the iterations in a 341-bit field
 (3p + 2), because it can lie up to p + 2 bits above the product. Three more
@@ -1483,7 +1491,7 @@ Flop                                        Bits   Check  Cycles held
 ==========================================  =====  =====  ===================
 
 These are 3,606 flops. A flip in one of the checks' own 321 flops can raise a
-bit, but as a single fault it cannot hide a datapath error. The 2,259 flops
+bit, but as a single fault it cannot hide a datapath error. The 2,262 flops
 that are not covered are listed below.
 
 ==========================================  =====  ===========================
@@ -1506,7 +1514,7 @@ Flop                                        Bits   Reason
                                                    the check in the same cycle
 ``u_bmul.bmul_mplier`` (bits 125 to 108)    18     zero fill, never read
 exponents, shifts and clamps                222    not residue values
-control, flags and strobes                  192    not residue values
+control, flags and strobes                  195    not residue values
 ==========================================  =====  ===========================
 
 10.4.7  Fault response and limits
@@ -2004,14 +2012,14 @@ Unit                               Residue  Parity  Checks  Neither  Total
 ``rdq_iss``                              0   3,438     241    6,806  10,485
 ``rdq_rf``                               0   5,544       0    1,297   6,841
 ``rdq_add``                            759       0     249      551   1,559
-``rdq_bmul``                         3,606       0     321    2,259   6,186
+``rdq_bmul``                         3,606       0     321    2,262   6,189
 ``rdq_dmul``                         3,782       0     263    2,881   6,926
 ``rdq_div``                          2,595       0     131    1,176   3,902
 ``rdq_unp`` (three instances)            0       0       0      879     879
 ``rdq_aln``                              0       0       0      908     908
 ``rdq_rnd``                              0       0       0      864     864
 ``rdq_rst_sync``                         0       0       0        2       2
-all                                 10,742   8,982   1,205   17,623  38,552
+all                                 10,742   8,982   1,205   17,626  38,555
 =================================  =======  ======  ======  =======  ======
 
 The operand unpack, the aligner, the rounder and the pack hold no check,

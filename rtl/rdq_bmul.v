@@ -275,28 +275,37 @@ module rdq_bmul (
   reg bmul_fma;
   reg bmul_cvt;
 
+  // Copies of the busy flop, one for each select of the shared array, so
+  // the select muxes stay off the busy flop's wide net. They carry
+  // dont_touch because synthesis would otherwise join them to bmul_busy.
+  (* dont_touch = "true" *) reg [2:0] bmul_busy_sel;
+
   wire bmul_last = bmul_busy & (bmul_count == BMUL_LAST);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bmul_busy  <= 1'b0;
-      bmul_count <= {BMUL_CNT_W{1'b0}};
-      bmul_fma   <= 1'b0;
-      bmul_cvt   <= 1'b0;
+      bmul_busy     <= 1'b0;
+      bmul_busy_sel <= 3'b000;
+      bmul_count    <= {BMUL_CNT_W{1'b0}};
+      bmul_fma      <= 1'b0;
+      bmul_cvt      <= 1'b0;
     end else begin
       if (bmul_start_e2) begin
         bmul_fma <= bmul_fma_e2;
         bmul_cvt <= bmul_cvt_e2;
       end
       if (iss_flush) begin
-        bmul_busy  <= 1'b0;
-        bmul_count <= {BMUL_CNT_W{1'b0}};
+        bmul_busy     <= 1'b0;
+        bmul_busy_sel <= 3'b000;
+        bmul_count    <= {BMUL_CNT_W{1'b0}};
       end else if (bmul_start_e2) begin
-        bmul_busy  <= 1'b1;
-        bmul_count <= {{(BMUL_CNT_W - 1) {1'b0}}, 1'b1};
+        bmul_busy     <= 1'b1;
+        bmul_busy_sel <= 3'b111;
+        bmul_count    <= {{(BMUL_CNT_W - 1) {1'b0}}, 1'b1};
       end else if (bmul_last) begin
-        bmul_busy  <= 1'b0;
-        bmul_count <= {BMUL_CNT_W{1'b0}};
+        bmul_busy     <= 1'b0;
+        bmul_busy_sel <= 3'b000;
+        bmul_count    <= {BMUL_CNT_W{1'b0}};
       end else if (bmul_busy) begin
         bmul_count <= bmul_count + {{(BMUL_CNT_W - 1) {1'b0}}, 1'b1};
       end
@@ -331,27 +340,36 @@ module rdq_bmul (
   wire [BMUL_STEP-1:0] bmul_xcv_chunk;
   wire bmul_xcv_chunk_prev;
 
-  // Iteration 0 takes the operands straight from E2
-  wire [RDQ_BSIG_W-1:0] bmul_arr_mcand = bmul_take_e2 ? unp0_nsig_e2 : bmul_mcand;
+  // Iteration 0 runs on an array of its own, fed straight from E2. The
+  // shared array then takes only flops of this unit, which keeps the E2
+  // operand path off the resolve adder of the last iteration.
   wire [BMUL_MPL_W-1:0] bmul_arr_mplier = bmul_take_e2 ?
       {{(BMUL_MPL_W - RDQ_BSIG_W) {1'b0}}, unp1_nsig_e2} : bmul_mplier;
-  wire [BMUL_ACC_W-1:0] bmul_arr_acc_sum = bmul_take_e2 ? BMUL_ACC_INIT : bmul_acc_sum;
-  wire [BMUL_ACC_W-1:0] bmul_arr_acc_carry = bmul_take_e2 ? {BMUL_ACC_W{1'b0}} : bmul_acc_carry;
-  wire bmul_arr_low_cin = ~bmul_take_e2 & bmul_low_carry;
+
+  wire [BMUL_ACC_W-1:0] bmul_first_sum;
+  wire [BMUL_ACC_W-1:0] bmul_first_carry;
+  wire [BMUL_STEP-1:0] bmul_first_low;
+  wire bmul_first_low_cout;
 
   wire [BMUL_ACC_W-1:0] bmul_next_sum;
   wire [BMUL_ACC_W-1:0] bmul_next_carry;
   wire [BMUL_STEP-1:0] bmul_arr_low;
   wire bmul_arr_low_cout;
 
-  // Booth recoding of the three sources
-  // The select comes after the recoders, and its three enables are flops
-  // that are never high together, so one AND-OR gate of it is on the
-  // array's path. A conversion feeds the serial multiplier's chunks in
-  // place of the multiplier operand.
+  // ---------------------------------------------------------------------------
+  // Booth recoding
+  // ---------------------------------------------------------------------------
+  // The first array recodes the E2 multiplier alone. The shared array
+  // picks after its recoders, between the held multiplier while busy and
+  // the serial multiplier's chunks of a conversion otherwise. Its result is
+  // taken only while busy or in a conversion iteration, so the pick needs
+  // no conversion enable, which keeps the wide xcv_iter net off the select.
   wire [BMUL_STEP:0] bmul_bits_e2 = {unp1_nsig_e2[BMUL_STEP-1:0], 1'b0};
   wire [BMUL_STEP:0] bmul_bits_run = {bmul_mplier[BMUL_STEP-1:0], bmul_mprev};
   wire [BMUL_STEP:0] bmul_bits_xcv = {bmul_xcv_chunk, bmul_xcv_chunk_prev};
+  wire [BMUL_ROWS-1:0] bmul_first_one;
+  wire [BMUL_ROWS-1:0] bmul_first_two;
+  wire [BMUL_ROWS-1:0] bmul_first_neg;
   wire [BMUL_ROWS-1:0] bmul_sel_one;
   wire [BMUL_ROWS-1:0] bmul_sel_two;
   wire [BMUL_ROWS-1:0] bmul_sel_neg;
@@ -362,10 +380,6 @@ module rdq_bmul (
     for (row = 0; row < BMUL_ROWS; row = row + 1) begin : g_booth
       wire [2:0] new_bits = bmul_bits_e2[2*row+:3];
       wire [2:0] run_bits = bmul_bits_run[2*row+:3];
-      wire new_one = new_bits[0] ^ new_bits[1];
-      wire new_two = (new_bits[2] & ~new_bits[1] & ~new_bits[0]) |
-          (~new_bits[2] & new_bits[1] & new_bits[0]);
-      wire new_neg = new_bits[2] & ~(new_bits[1] & new_bits[0]);
       wire run_one = run_bits[0] ^ run_bits[1];
       wire run_two = (run_bits[2] & ~run_bits[1] & ~run_bits[0]) |
           (~run_bits[2] & run_bits[1] & run_bits[0]);
@@ -376,28 +390,52 @@ module rdq_bmul (
           (~xcv_bits[2] & xcv_bits[1] & xcv_bits[0]);
       wire xcv_neg = xcv_bits[2] & ~(xcv_bits[1] & xcv_bits[0]);
 
-      assign bmul_sel_one[row] = (bmul_take_e2 & new_one) | (bmul_busy & run_one) |
-          (bmul_xcv_iter & xcv_one);
-      assign bmul_sel_two[row] = (bmul_take_e2 & new_two) | (bmul_busy & run_two) |
-          (bmul_xcv_iter & xcv_two);
-      assign bmul_sel_neg[row] = (bmul_take_e2 & new_neg) | (bmul_busy & run_neg) |
-          (bmul_xcv_iter & xcv_neg);
+      assign bmul_first_one[row] = new_bits[0] ^ new_bits[1];
+      assign bmul_first_two[row] = (new_bits[2] & ~new_bits[1] & ~new_bits[0]) |
+          (~new_bits[2] & new_bits[1] & new_bits[0]);
+      assign bmul_first_neg[row] = new_bits[2] & ~(new_bits[1] & new_bits[0]);
+
+      assign bmul_sel_one[row] = bmul_busy_sel[0] ? run_one : xcv_one;
+      assign bmul_sel_two[row] = bmul_busy_sel[1] ? run_two : xcv_two;
+      assign bmul_sel_neg[row] = bmul_busy_sel[2] ? run_neg : xcv_neg;
     end
   endgenerate
 
+  // ---------------------------------------------------------------------------
+  // Arrays
+  // ---------------------------------------------------------------------------
+  rdq_bmul_arr u_arr_first (
+      .arr_mcand     (unp0_nsig_e2),
+      .arr_sel_one   (bmul_first_one),
+      .arr_sel_two   (bmul_first_two),
+      .arr_sel_neg   (bmul_first_neg),
+      .arr_acc_sum   (BMUL_ACC_INIT),
+      .arr_acc_carry ({BMUL_ACC_W{1'b0}}),
+      .arr_low_cin   (1'b0),
+      .arr_next_sum  (bmul_first_sum),
+      .arr_next_carry(bmul_first_carry),
+      .arr_low       (bmul_first_low),
+      .arr_low_cout  (bmul_first_low_cout)
+  );
+
   rdq_bmul_arr u_arr (
-      .arr_mcand     (bmul_arr_mcand),
+      .arr_mcand     (bmul_mcand),
       .arr_sel_one   (bmul_sel_one),
       .arr_sel_two   (bmul_sel_two),
       .arr_sel_neg   (bmul_sel_neg),
-      .arr_acc_sum   (bmul_arr_acc_sum),
-      .arr_acc_carry (bmul_arr_acc_carry),
-      .arr_low_cin   (bmul_arr_low_cin),
+      .arr_acc_sum   (bmul_acc_sum),
+      .arr_acc_carry (bmul_acc_carry),
+      .arr_low_cin   (bmul_low_carry),
       .arr_next_sum  (bmul_next_sum),
       .arr_next_carry(bmul_next_carry),
       .arr_low       (bmul_arr_low),
       .arr_low_cout  (bmul_arr_low_cout)
   );
+
+  wire [BMUL_ACC_W-1:0] bmul_step_sum = bmul_take_e2 ? bmul_first_sum : bmul_next_sum;
+  wire [BMUL_ACC_W-1:0] bmul_step_carry = bmul_take_e2 ? bmul_first_carry : bmul_next_carry;
+  wire [BMUL_STEP-1:0] bmul_step_low = bmul_take_e2 ? bmul_first_low : bmul_arr_low;
+  wire bmul_step_low_cout = bmul_take_e2 ? bmul_first_low_cout : bmul_arr_low_cout;
 
   always @(posedge clk) begin
     if (bmul_take_e2) begin
@@ -419,12 +457,12 @@ module rdq_bmul (
     if (bmul_take_e2 | bmul_busy) begin
       bmul_mplier <= {{BMUL_STEP{1'b0}}, bmul_arr_mplier[BMUL_MPL_W-1:BMUL_STEP]};
       bmul_mprev  <= bmul_arr_mplier[BMUL_STEP-1];
-      bmul_low    <= {bmul_arr_low, bmul_low[BMUL_LOW_KEEP-1:BMUL_STEP]};
+      bmul_low    <= {bmul_step_low, bmul_low[BMUL_LOW_KEEP-1:BMUL_STEP]};
     end
     if (bmul_take_e2 | bmul_busy | bmul_xcv_iter) begin
-      bmul_acc_sum   <= bmul_next_sum;
-      bmul_acc_carry <= bmul_next_carry;
-      bmul_low_carry <= bmul_arr_low_cout;
+      bmul_acc_sum   <= bmul_step_sum;
+      bmul_acc_carry <= bmul_step_carry;
+      bmul_low_carry <= bmul_step_low_cout;
     end else if (bmul_xcv_clear) begin
       bmul_acc_sum   <= BMUL_ACC_INIT;
       bmul_acc_carry <= {BMUL_ACC_W{1'b0}};

@@ -76,9 +76,26 @@ module rdq_bmul_arr (
   // ---------------------------------------------------------------------------
   // Compression, 12 rows to 2
   // ---------------------------------------------------------------------------
+  // The accumulator pair comes from flops and the negate units straight from
+  // the select, both well ahead of the Booth rows. They are compressed apart
+  // and join the rows' tree at level 3, so the rows pass five counter levels.
   wire [ARR_CSA_W-1:0] arr_in_acc_sum = {{ARR_STEP{1'b0}}, arr_acc_sum};
   wire [ARR_CSA_W-1:0] arr_in_acc_carry = {{ARR_STEP{1'b0}}, arr_acc_carry};
   wire [ARR_CSA_W-1:0] arr_in_neg = {{(ARR_CSA_W - ARR_NEG_W) {1'b0}}, arr_neg};
+
+  // Level 0: accumulator pair and negate units
+  wire [ARR_CSA_W-1:0] l0_s0;
+  wire [ARR_CSA_W-1:0] l0_c0;
+
+  rdq_bmul_csa #(
+      .CSA_W(ARR_CSA_W)
+  ) u_l0_0 (
+      .csa_a    (arr_in_neg),
+      .csa_b    (arr_in_acc_sum),
+      .csa_c    (arr_in_acc_carry),
+      .csa_sum  (l0_s0),
+      .csa_carry(l0_c0)
+  );
 
   // Level 1: three 3:2 counters over the nine rows
   wire [ARR_CSA_W-1:0] l1_s0;
@@ -118,8 +135,7 @@ module rdq_bmul_arr (
       .csa_carry(l1_c2)
   );
 
-  // 8:2 counter: the six level-1 vectors, the negate units and the
-  // accumulator sum, then the accumulator carry in the last level
+  // 8:2 counter: the six level-1 vectors, then the level-0 pair at level 3
   wire [ARR_CSA_W-1:0] l2_s0;
   wire [ARR_CSA_W-1:0] l2_c0;
   wire [ARR_CSA_W-1:0] l2_s1;
@@ -167,8 +183,8 @@ module rdq_bmul_arr (
       .CSA_W(ARR_CSA_W)
   ) u_l3_1 (
       .csa_a    (l2_c1),
-      .csa_b    (arr_in_neg),
-      .csa_c    (arr_in_acc_sum),
+      .csa_b    (l0_s0),
+      .csa_c    (l0_c0),
       .csa_sum  (l3_s1),
       .csa_carry(l3_c1)
   );
@@ -183,25 +199,12 @@ module rdq_bmul_arr (
       .csa_carry(l4_c0)
   );
 
-  wire [ARR_CSA_W-1:0] l4_s1;
-  wire [ARR_CSA_W-1:0] l4_c1;
-
-  rdq_bmul_csa #(
-      .CSA_W(ARR_CSA_W)
-  ) u_l4_1 (
-      .csa_a    (l4_s0),
-      .csa_b    (l4_c0),
-      .csa_c    (l3_c1),
-      .csa_sum  (l4_s1),
-      .csa_carry(l4_c1)
-  );
-
   rdq_bmul_csa #(
       .CSA_W(ARR_CSA_W)
   ) u_l5_0 (
-      .csa_a    (l4_s1),
-      .csa_b    (l4_c1),
-      .csa_c    (arr_in_acc_carry),
+      .csa_a    (l4_s0),
+      .csa_b    (l4_c0),
+      .csa_c    (l3_c1),
       .csa_sum  (l5_s0),
       .csa_carry(l5_c0)
   );
