@@ -260,27 +260,62 @@ module rdq_bmul_res (
       .res_mod3 ()
   );
 
+  // ---------------------------------------------------------------------------
+  // Held multiplier and its whole residue
+  // ---------------------------------------------------------------------------
+  // The captured residues have been held since E2, so the prediction is
+  // formed here and the compare stage starts from it. Multiplier = 2^18
+  // (held part) + signed low chunk, and 2^18 is 4 modulo 15.
+  wire [3:0] res_held_r;
+  wire [3:0] res_mplier_r;
+  wire [3:0] res_pred_r;
+
+  rdq_res #(
+      .WIDTH (8),
+      .SIGNED(0)
+  ) u_held (
+      .res_dec  (1'b0),
+      .res_value({res_held_cap, 3'b000, res_borrow_cap}),
+      .res_out  (res_held_r),
+      .res_mod3 ()
+  );
+
+  rdq_res #(
+      .WIDTH (8),
+      .SIGNED(0)
+  ) u_mplier (
+      .res_dec  (1'b0),
+      .res_value({res_held_r[1:0], res_held_r[3:2], res_chunk_cap}),
+      .res_out  (res_mplier_r),
+      .res_mod3 ()
+  );
+
+  rdq_res_mul u_pred (
+      .res_dec(1'b0),
+      .res_a  (res_mcand_cap),
+      .res_b  (res_mplier_r),
+      .res_out(res_pred_r)
+  );
+
   reg [3:0] res_sum_s2;
   reg [3:0] res_carry_s2;
   reg res_cin_s2;
   reg [3:0] res_low_s2;
   reg [3:0] res_mcand_s2;
   reg [3:0] res_mcand_cap_s2;
-  reg [3:0] res_held_cap_s2;
-  reg [3:0] res_chunk_cap_s2;
-  reg res_borrow_cap_s2;
+  reg [3:0] res_held_s2;
+  reg [3:0] res_pred_s2;
 
   always @(posedge clk) begin
     if (res_s1_live) begin
-      res_sum_s2        <= res_sum_r;
-      res_carry_s2      <= res_carry_r;
-      res_cin_s2        <= res_low_carry;
-      res_low_s2        <= res_low_r;
-      res_mcand_s2      <= res_mcand_r;
-      res_mcand_cap_s2  <= res_mcand_cap;
-      res_held_cap_s2   <= res_held_cap;
-      res_chunk_cap_s2  <= res_chunk_cap;
-      res_borrow_cap_s2 <= res_borrow_cap;
+      res_sum_s2       <= res_sum_r;
+      res_carry_s2     <= res_carry_r;
+      res_cin_s2       <= res_low_carry;
+      res_low_s2       <= res_low_r;
+      res_mcand_s2     <= res_mcand_r;
+      res_mcand_cap_s2 <= res_mcand_cap;
+      res_held_s2      <= res_held_r;
+      res_pred_s2      <= res_pred_r;
     end
   end
 
@@ -299,42 +334,6 @@ module rdq_bmul_res (
       res_s2_fma  <= res_s1_fma;
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // Held multiplier and its whole residue
-  // ---------------------------------------------------------------------------
-  // Multiplier = 2^18 (held part) + signed low chunk, and 2^18 is 4
-  // modulo 15
-  wire [3:0] res_held_r;
-  wire [3:0] res_mplier_r;
-  wire [3:0] res_pred_r;
-
-  rdq_res #(
-      .WIDTH (8),
-      .SIGNED(0)
-  ) u_held (
-      .res_dec  (1'b0),
-      .res_value({res_held_cap_s2, 3'b000, res_borrow_cap_s2}),
-      .res_out  (res_held_r),
-      .res_mod3 ()
-  );
-
-  rdq_res #(
-      .WIDTH (8),
-      .SIGNED(0)
-  ) u_mplier (
-      .res_dec  (1'b0),
-      .res_value({res_held_r[1:0], res_held_r[3:2], res_chunk_cap_s2}),
-      .res_out  (res_mplier_r),
-      .res_mod3 ()
-  );
-
-  rdq_res_mul u_pred (
-      .res_dec(1'b0),
-      .res_a  (res_mcand_cap_s2),
-      .res_b  (res_mplier_r),
-      .res_out(res_pred_r)
-  );
 
   // ---------------------------------------------------------------------------
   // Product against the prediction
@@ -358,7 +357,7 @@ module rdq_bmul_res (
         2'b00,
         RES_ACC_CONST,
         res_low_s2,
-        ~res_pred_r
+        ~res_pred_s2
       }),
       .res_out(res_check_r),
       .res_mod3()
@@ -368,13 +367,13 @@ module rdq_bmul_res (
   // this one until the next operation's compare
   always @(posedge clk) begin
     if (res_s2_live) begin
-      res_prod_r <= res_pred_r;
+      res_prod_r <= res_pred_s2;
     end
   end
 
   wire res_bad_product = res_check_r != 4'd0;
   wire res_bad_mcand = res_mcand_s2 != res_mcand_cap_s2;
-  wire res_bad_mplier = res_read != res_held_r;
+  wire res_bad_mplier = res_read != res_held_s2;
   wire res_bad = res_bad_product | res_bad_mcand | res_bad_mplier;
 
   // ---------------------------------------------------------------------------
