@@ -239,21 +239,26 @@ module rdq_unp (
   // --------------------------------------------------------------------------
   // Field split
   // --------------------------------------------------------------------------
-  wire [BEXP_W-1:0] unp_bexp_e1 = unp_b64_e1 ? {{(BEXP_W - B64_EXP_W) {1'b0}}, data_e1[62:52]} :
-                                  data_e1[126:112];
-  wire unp_bexp_zero_e1 = unp_b64_e1 ? ~|data_e1[62:52] : ~|data_e1[126:112];
-  wire unp_bexp_max_e1 = unp_b64_e1 ? &data_e1[62:52] : &data_e1[126:112];
+  // Each binary format is split from its own fixed bits, and the format
+  // picks between the two only where a result is formed.
+  wire unp_b128_exp_zero_e1 = ~|data_e1[126:112];
+  wire unp_b128_exp_max_e1 = &data_e1[126:112];
+  wire unp_b128_hidden_e1 = ~unp_b128_exp_zero_e1 & ~unp_b128_exp_max_e1;
+  wire [RDQ_BSIG_W-1:0] unp_b128_sig_e1 = {unp_b128_hidden_e1, data_e1[111:0]};
+
+  wire unp_b64_exp_zero_e1 = ~|data_e1[62:52];
+  wire unp_b64_exp_max_e1 = &data_e1[62:52];
+  wire unp_b64_hidden_e1 = ~unp_b64_exp_zero_e1 & ~unp_b64_exp_max_e1;
+  wire [B64_SIG_W-1:0] unp_b64_sig_e1 = {unp_b64_hidden_e1, data_e1[51:0]};
+
+  wire unp_bexp_zero_e1 = unp_b64_e1 ? unp_b64_exp_zero_e1 : unp_b128_exp_zero_e1;
+  wire unp_bexp_max_e1 = unp_b64_e1 ? unp_b64_exp_max_e1 : unp_b128_exp_max_e1;
   wire unp_frac_zero_e1 = unp_b64_e1 ? ~|data_e1[51:0] : ~|data_e1[111:0];
   wire unp_quiet_e1 = unp_b64_e1 ? data_e1[51] : data_e1[111];
-  wire unp_hidden_e1 = ~unp_bexp_zero_e1 & ~unp_bexp_max_e1;
 
-  // Significand in place, and moved to the top of the counter for binary64
-  wire [RDQ_BSIG_W-1:0] unp_bsig_e1 = unp_b64_e1 ?
-      {{B64_PAD_W{1'b0}}, unp_hidden_e1, data_e1[51:0]} :
-      {unp_hidden_e1, data_e1[111:0]};
-  wire [RDQ_BSIG_W-1:0] unp_btop_e1 = unp_b64_e1 ?
-      {unp_hidden_e1, data_e1[51:0], {B64_PAD_W{1'b0}}} :
-      {unp_hidden_e1, data_e1[111:0]};
+  // Significand in place
+  wire [RDQ_BSIG_W-1:0] unp_bsig_e1 = unp_b64_e1 ? {{B64_PAD_W{1'b0}}, unp_b64_sig_e1} :
+                                      unp_b128_sig_e1;
 
   // --------------------------------------------------------------------------
   // Binary class and exponent
@@ -273,37 +278,56 @@ module rdq_unp (
 
   // Subnormals and zero report exponent 1, so the significand weight is the
   // same as for the smallest normal.
-  wire [RDQ_EXP_W-1:0] unp_bexp_out_e1 = unp_bexp_max_e1 ? {RDQ_EXP_W{1'b0}} :
-                                         unp_bexp_zero_e1 ? {{(RDQ_EXP_W - 1) {1'b0}}, 1'b1} :
-                                         {{(RDQ_EXP_W - BEXP_W) {1'b0}}, unp_bexp_e1};
+  wire [RDQ_EXP_W-1:0] unp_b128_exp_out_e1 = unp_b128_exp_max_e1 ? {RDQ_EXP_W{1'b0}} :
+                                             unp_b128_exp_zero_e1 ? {{(RDQ_EXP_W - 1) {1'b0}}, 1'b1} :
+                                             {{(RDQ_EXP_W - BEXP_W) {1'b0}}, data_e1[126:112]};
+  wire [RDQ_EXP_W-1:0] unp_b64_exp_out_e1 = unp_b64_exp_max_e1 ? {RDQ_EXP_W{1'b0}} :
+                                            unp_b64_exp_zero_e1 ? {{(RDQ_EXP_W - 1) {1'b0}}, 1'b1} :
+                                            {{(RDQ_EXP_W - B64_EXP_W) {1'b0}}, data_e1[62:52]};
+  wire [RDQ_EXP_W-1:0] unp_bexp_out_e1 = unp_b64_e1 ? unp_b64_exp_out_e1 : unp_b128_exp_out_e1;
 
   // --------------------------------------------------------------------------
   // Leading zeros and normalize
   // --------------------------------------------------------------------------
-  // Long path of E1: counter tree, then the 113-bit shifter, then the
-  // binary64 placement mux into the flops.
-  wire [BLZC_W-1:0] unp_blzc_raw_e1;
-  wire unp_bzero_e1;
+  // Long path of E1: counter tree, then the shifter and the exponent
+  // subtract. Each format is counted and normalized on its own, and the
+  // format picks one result only at the flops. This keeps the format decode
+  // and its fan-out off the counter. A zero significand counts its full
+  // width, which gives binary64 its 53.
+  wire [BLZC_W-1:0] unp_b128_lzc_e1;
+  wire [BLZC_W-1:0] unp_b64_lzc_e1;
 
+  /* verilator lint_off PINCONNECTEMPTY */
   rdq_lzc #(
       .WIDTH  (RDQ_BSIG_W),
       .COUNT_W(BLZC_W)
   ) u_lzc (
-      .data (unp_btop_e1),
-      .count(unp_blzc_raw_e1),
-      .zero (unp_bzero_e1)
+      .data (unp_b128_sig_e1),
+      .count(unp_b128_lzc_e1),
+      .zero ()
   );
 
-  wire [BLZC_W-1:0] unp_blzc_e1 = (unp_bzero_e1 & unp_b64_e1) ? B64_SIG_W[BLZC_W-1:0] :
-                                  unp_blzc_raw_e1;
+  rdq_lzc #(
+      .WIDTH  (B64_SIG_W),
+      .COUNT_W(BLZC_W)
+  ) u_lzc64 (
+      .data (unp_b64_sig_e1),
+      .count(unp_b64_lzc_e1),
+      .zero ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  wire [RDQ_BSIG_W-1:0] unp_bnorm_e1 = unp_btop_e1 << unp_blzc_raw_e1;
+  wire [RDQ_BSIG_W-1:0] unp_b128_norm_e1 = unp_b128_sig_e1 << unp_b128_lzc_e1;
+  wire [B64_SIG_W-1:0] unp_b64_norm_e1 = unp_b64_sig_e1 << unp_b64_lzc_e1;
+  wire [RDQ_EXP_W-1:0] unp_b128_nexp_e1 = unp_b128_exp_out_e1 -
+      {{(RDQ_EXP_W - BLZC_W) {1'b0}}, unp_b128_lzc_e1};
+  wire [RDQ_EXP_W-1:0] unp_b64_nexp_e1 = unp_b64_exp_out_e1 -
+      {{(RDQ_EXP_W - BLZC_W) {1'b0}}, unp_b64_lzc_e1};
 
-  wire [RDQ_BSIG_W-1:0] unp_nsig_e1 = unp_b64_e1 ?
-      {{B64_PAD_W{1'b0}}, unp_bnorm_e1[RDQ_BSIG_W-1-:B64_SIG_W]} :
-      unp_bnorm_e1;
-
-  wire [RDQ_EXP_W-1:0] unp_nexp_e1 = unp_bexp_out_e1 - {{(RDQ_EXP_W - BLZC_W) {1'b0}}, unp_blzc_e1};
+  wire [BLZC_W-1:0] unp_blzc_e1 = unp_b64_e1 ? unp_b64_lzc_e1 : unp_b128_lzc_e1;
+  wire [RDQ_BSIG_W-1:0] unp_nsig_e1 = unp_b64_e1 ? {{B64_PAD_W{1'b0}}, unp_b64_norm_e1} :
+                                      unp_b128_norm_e1;
+  wire [RDQ_EXP_W-1:0] unp_nexp_e1 = unp_b64_e1 ? unp_b64_nexp_e1 : unp_b128_nexp_e1;
 
   // ==========================================================================
   // E2 flops
