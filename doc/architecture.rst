@@ -1513,7 +1513,7 @@ Flop                                        Bits   Reason
                                                    the multiplicand load and
                                                    the check in the same cycle
 ``u_bmul.bmul_mplier`` (bits 125 to 108)    18     zero fill, never read
-exponents, shifts and clamps                222    not residue values
+exponents, shifts and clamps                231    not residue values
 control, flags and strobes                  195    not residue values
 ==========================================  =====  ===========================
 

@@ -45,6 +45,9 @@ module rdq_bmul_xcv_prod (
   // more after a run of ones
   localparam integer PROD_FINE_MAX = 5;
   localparam integer PROD_SLICE_W = RDQ_XCV_INT_W + PROD_FINE_MAX;
+  localparam integer PROD_FINE_COPIES = 3;
+  localparam integer PROD_INC_ROWS = 8;
+  localparam integer PROD_PART_W = (PROD_SLICE_W + PROD_FINE_COPIES - 1) / PROD_FINE_COPIES;
   localparam integer PROD_Y34 = 135;
   localparam integer PROD_Y16 = 195;
   localparam integer PROD_Y7 = 225;
@@ -85,6 +88,8 @@ module rdq_bmul_xcv_prod (
   output wire [PROD_HIGH_W-1:0] prod_high_held;
 
   genvar bit_index;
+  genvar part;
+  genvar level;
 
   // ===========================================================================
   // Product
@@ -156,15 +161,69 @@ module rdq_bmul_xcv_prod (
   };
   wire [PROD_SLICE_W-1:0] prod_slice = prod_d32 ? prod_slice7 : prod_d64 ? prod_slice16 :
       prod_slice34;
+
+  // The fine shift is loaded with the mask and held until the integer is
+  // taken, more than 20 cycles later, so copies taken every cycle have
+  // settled long before they are read. Each copy steers a third of the
+  // shifter, which keeps the wide fine nets off the increment. The copies
+  // carry dont_touch because synthesis would otherwise join them.
+  (* dont_touch = "true" *) reg [PROD_FINE_COPIES*PROD_FINE_W-1:0] prod_fine_copy;
+
+  always @(posedge clk) begin
+    prod_fine_copy <= {PROD_FINE_COPIES{prod_fine}};
+  end
+
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [PROD_SLICE_W-1:0] prod_shifted = prod_slice >> prod_fine;
+  wire [PROD_SLICE_W-1:0] prod_shifted;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  generate
+    for (part = 0; part < PROD_FINE_COPIES; part = part + 1) begin : g_fine
+      localparam integer LOW = part * PROD_PART_W;
+      localparam integer HIGH = (LOW + PROD_PART_W > PROD_SLICE_W) ? PROD_SLICE_W : LOW + PROD_PART_W;
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [PROD_SLICE_W-1:0] part_shifted = prod_slice >> prod_fine_copy[part*PROD_FINE_W+:PROD_FINE_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign prod_shifted[HIGH-1:LOW] = part_shifted[HIGH-1:LOW];
+    end
+  endgenerate
 
   // A run of ones below the integer means the fraction is exactly one. The
   // increment is formed beside the run test, which only picks. The sum
   // stays below 2 x 10^(P+1).
   wire [RDQ_XCV_INT_W-1:0] prod_int = prod_shifted[RDQ_XCV_INT_W-1:0];
-  wire [RDQ_XCV_INT_W-1:0] prod_int_up = prod_int + {{(RDQ_XCV_INT_W - 1) {1'b0}}, 1'b1};
+
+  // Increment carries, as a prefix AND of the integer's low bits. Row l
+  // holds the AND of the 2^l bits ending at each bit. Synthesis builds an
+  // increment as a chain of ANDs, which the whole-netlist timing cannot
+  // take, so the rows keep their own gates (dont_touch).
+  (* dont_touch = "true" *) wire [PROD_INC_ROWS*RDQ_XCV_INT_W-1:0] prod_inc_row;
+
+  assign prod_inc_row[0+:RDQ_XCV_INT_W] = prod_int;
+
+  generate
+    for (level = 1; level < PROD_INC_ROWS; level = level + 1) begin : g_inc_level
+      localparam integer DIST = 1 << (level - 1);
+      wire [RDQ_XCV_INT_W-1:0] below = prod_inc_row[(level-1)*RDQ_XCV_INT_W+:RDQ_XCV_INT_W];
+
+      for (bit_index = 0; bit_index < RDQ_XCV_INT_W; bit_index = bit_index + 1) begin : g_bit
+        if (bit_index >= DIST) begin : g_merge
+          assign prod_inc_row[level*RDQ_XCV_INT_W+bit_index] = below[bit_index] &
+              below[bit_index-DIST];
+        end else begin : g_pass
+          assign prod_inc_row[level*RDQ_XCV_INT_W+bit_index] = below[bit_index];
+        end
+      end
+    end
+  endgenerate
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RDQ_XCV_INT_W-1:0] prod_inc_ones =
+      prod_inc_row[(PROD_INC_ROWS-1)*RDQ_XCV_INT_W+:RDQ_XCV_INT_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [RDQ_XCV_INT_W-1:0] prod_int_up = prod_int ^ {prod_inc_ones[RDQ_XCV_INT_W-2:0], 1'b1};
 
   // ===========================================================================
   // Binary windows
